@@ -1,0 +1,219 @@
+Microarchitecture
+=================
+
+``eel_core`` holds only the unit instances and their wiring. Every shared type
+is in ``eel_pkg``. The core has one clock and one active-low asynchronous reset.
+
+.. code-block:: text
+
+                 fetch port                          AXI4-Lite   irq
+                     |                                   |        |
+              +-------------+   head packets      +--------------+
+              |  eel_fetch  |-------------------->|   eel_ctl    |
+              +-------------+         |           +--------------+
+                     ^                v                  |
+            redirect |         +-------------+  run control, mode
+                     |         |  eel_sched  |<----------+
+                     |         +-------------+<--- wake
+                     |                | R-stage packet, stage valids
+              +-------------+  +----------------------------------+
+              |  eel_flow   |--|           eel_regfile            |
+              +-------------+  +----------------------------------+
+                                 |  X0     |  X1     |  D0    |  D1
+                              eel_xu    eel_xu    eel_du    eel_du
+                                                    |         |
+                                                 port 0    port 1
+
+Pipeline
+--------
+
+Every packet passes six stages, one per cycle, and a packet's stage is its age,
+so packets of one thread always commit in issue order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - S
+     - ``eel_sched`` picks a thread and registers its head packet as the
+       R-stage packet ``r_pkt``.
+   * - R
+     - ``eel_regfile`` reads the sources of ``r_pkt`` for its thread with the
+       bypass and registers them as the E1 operands.
+   * - E1
+     - ALU32 in every slot, address generation, compares and ``.new``
+       predicates, condition evaluation, branch resolution, the first XU
+       multiply stage. Results are registered into E2.
+   * - E2
+     - Data requests leave from registers. The flow unit redirects fetch for
+       a taken branch. ALU32 results are visible on the bypass. XU reduction.
+   * - E3
+     - XU rounding, saturation and packing.
+   * - W
+     - Data responses arrive. ``eel_flow`` decides commit, park or exception,
+       and ``eel_regfile`` writes the whole packet or nothing.
+
+Result distances
+~~~~~~~~~~~~~~~~
+
+A result is usable by a packet of the same thread issued d cycles after its
+producer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - d
+     - Bypass source
+   * - ALU32 register result, base update, flow result (link, tfrrc, tfrcr to
+       M0 to CS1)
+     - 2
+     - E2 lane, then E3 and W copies
+   * - ALU32 compare, predicate logic, compare-and-jump, tfrcr to P3:0
+     - 2
+     - E2 predicate lane
+   * - XU register or predicate result, load data
+     - 4
+     - W lane (load data straight from the port)
+   * - USR, HIST
+     - 4
+     - W
+   * - Control registers of ``eel_flow`` and SCHED (read by tfrrc in E1)
+     - 4
+     - none, written at commit
+
+Nothing needs more than distance 4, so a thread that issues only in its own
+interleaved turn never waits on a hazard.
+
+Stage control
+-------------
+
+``eel_sched`` owns the stage occupancy ``pipe_o``: a valid bit and a thread
+number for each of R, E1, E2, E3 and W. Every unit keeps its own stage
+registers for the fields it needs and qualifies them with ``pipe_o``. Two
+events remove packets:
+
+* ``redirect_o`` of ``eel_flow`` (registered, so seen in the cycle after the
+  decision) removes the thread's packets in S, R and E1. A taken branch is
+  decided at the end of E1, so its redirect is seen during its E2.
+* ``wdec_o`` with ``park`` or ``exc`` removes the thread's packets in S, R, E1,
+  E2 and E3 in the same cycle. Its redirect follows one cycle later and removes
+  the thread's packet in S again.
+
+A younger load of the thread may be in E2 while an older packet parks, and its
+request still leaves. It is harmless because a load changes no memory, and
+its response is ignored because the packet was removed. No store, memop or
+lock can be in E2 then, because of the store rule below.
+
+Scheduling
+----------
+
+Turn k (cycle count mod 4) belongs to thread k.
+
+* Interleaved mode: the owner of the turn issues if it is ready.
+* Dynamic mode: the owner issues if it is ready. Otherwise, unless the owner
+  is the reserved thread, the first ready thread in a rotating priority order
+  takes the turn. The order starts after the thread that last took a turn
+  that was not its own.
+* Reservation: the reserved thread issues only in its own turn and its turn is
+  never given away.
+
+A thread is ready when it is RUNNING, its head packet is decoded and valid, no
+hazard holds it, and no removal event names it in this cycle.
+
+Hazards are found from the write masks of the thread's own packets in R, E1
+and E2, which ``eel_sched`` keeps:
+
+* A read of a register, predicate, USR, HIST or control register (``rd_mask``,
+  ``prd_mask``, ``usr_rd``, ``hist_rd``, ``cr_rd``) waits while a packet in R
+  writes it, and while a packet in R, E1 or E2 writes it with a distance-4
+  result (``wr_long``, ``pwr_long``, ``usr_wr``, ``hist_wr``, ``cr_wr``).
+  Write masks count conditional writes, so an older long write is never hidden
+  by a younger conditional short one.
+* A packet with a store or memop waits while the thread has a packet in R or
+  E1, so its request leaves only after every older packet has passed W.
+* A packet with a write micro-op (``mwr``) and a packet after wait or trap
+  follow the rules of the scheduling section of the specification.
+* After a packet with ``is_wait`` the thread issues nothing until that packet
+  has left W.
+
+Thread states are HALTED, RUNNING, WAITING and PARKED. ``wdec_o.park`` parks
+the thread, and its wake, recorded for that packet from the cycle its requests
+left in E2, makes it RUNNING again. A younger packet's request never clears
+that record. A committed ``is_wait`` packet moves the thread to WAITING.
+
+Fetch and decode
+----------------
+
+``eel_fetch`` keeps a queue per thread, requests 16-byte lines, finds packet
+boundaries across lines, expands duplexes, decodes the packet into slot
+micro-ops (``uop_t``) and the scoreboard summary of ``pkt_t``, and presents one
+decoded head packet per thread. ``pop_valid_i`` removes the head of thread
+``pop_tid_i``. A redirect flushes the thread and restarts it at the given
+address with the given loop state, and wins over a pop of the same thread in
+the same cycle.
+
+Illegal packets and fetch errors are not dropped: they are presented as head
+packets with ``illegal`` or ``fetch_err`` set, and raise their exception in W.
+
+The decoder predicts hardware-loop back edges with its own copy of the loop
+registers. ``next_pc`` is the address of the next packet it will present. A
+loop setup from a register, or a tfrcr to SAn or LCn, sends the value from E2
+through ``loop_upd_i``, and the decoder holds a loop-end packet of that level
+until it arrives. ``eel_flow`` checks every ``next_pc`` against the true next
+address in E1 and redirects when they differ.
+
+Register file and bypass
+------------------------
+
+The register file holds R0 to R31, M0, M1, CS0 and CS1 of each thread as
+register ids 0 to 35, the four predicates, USR and HIST. A pair operand reads
+ids n (bits 31:0) and n+1 (bits 63:32). The bypass works per 32-bit register,
+so a single read of an odd register takes the high half of a pair write. The
+youngest write with its enable set wins, over the E2 lanes, the E3 copies and
+the W copies and late lanes of the same thread, in that order, then the
+register array.
+
+A lane's ``en`` already includes the instruction's condition. A lane is used
+only while its stage is valid in ``pipe_o``. In W the packet writes every lane
+with ``en`` set when ``wdec_o.commit`` is set, and nothing otherwise.
+
+Each slot has a register lane (``lane_e2`` for distance-2 results or the late
+lane in W) and D0 and D1 also have a base-update lane. A flow instruction
+places its result on the lane of its slot through ``flow_res_o``.
+
+Flow, commit and exceptions
+---------------------------
+
+``eel_flow`` evaluates every slot's condition in E1 (``en_e1_o``), taking
+``.new`` values from the compares of the same packet (``cmp_e1_i``), and
+tells the data units in ``req_ok_e1_o`` whether the packet may send requests.
+It clears ``req_ok_e1_o`` when the packet is illegal, has a fetch error, holds
+a trap or has a misaligned access with its condition true.
+
+In W it decides the packet's outcome from the faults carried from E1 and the
+two port statuses, in this priority: fetch error, illegal packet, trap,
+misaligned access, data ERROR, then park if any access was retried, and commit
+otherwise. An ERROR on one port beats a RETRY on the other.
+
+It owns the architectural PC (the address of the next packet to execute) of
+each thread, SA0, LC0, SA1, LC1, ELR, SSR, CAUSE, EVB and STATUS. It keeps a
+running copy of the loop registers that every packet updates in E1 in
+program order, sends it with every redirect, and resets it to the committed
+values when a packet parks or faults.
+
+The commit trace is registered, so a record appears in the cycle after its
+packet's W stage.
+
+Park and replay
+---------------
+
+A packet whose access is answered RETRY, with no ERROR, parks: it writes
+nothing, its thread's younger packets are removed, fetch is redirected to the
+packet's address, and the thread is PARKED until its wake. Each ``eel_du``
+keeps one replay entry per thread, a done bit and 64 bits of load data. When a
+packet parks, a load of it that was answered OK sets the done bit and keeps
+its data. The replay does not send that load again and returns the kept data
+in W. The entry is cleared when the packet commits, takes an exception, or is
+abandoned by a halt or an interrupt (``abandon_o``).

@@ -1,0 +1,277 @@
+module eel_core
+  import eel_pkg::*;
+#(
+  parameter int unsigned NUM_THREADS = 4,
+  parameter int unsigned NUM_GPRS = 32
+) (
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+
+  output imem_req_t                     imem_req_o,
+  input  imem_rsp_t                     imem_rsp_i,
+
+  output dmem_req_t [NumPorts-1:0]      dmem_req_o,
+  input  dmem_rsp_t [NumPorts-1:0]      dmem_rsp_i,
+  input  logic [MaxThreads-1:0]         dmem_wake_i,
+
+  input  logic [NumIrq-1:0]             irq_i,
+
+  input  logic                          s_axi_awvalid_i,
+  output logic                          s_axi_awready_o,
+  input  logic [AxiAddrW-1:0]           s_axi_awaddr_i,
+  input  logic                          s_axi_wvalid_i,
+  output logic                          s_axi_wready_o,
+  input  logic [31:0]                   s_axi_wdata_i,
+  input  logic [3:0]                    s_axi_wstrb_i,
+  output logic                          s_axi_bvalid_o,
+  input  logic                          s_axi_bready_i,
+  output logic [1:0]                    s_axi_bresp_o,
+  input  logic                          s_axi_arvalid_i,
+  output logic                          s_axi_arready_o,
+  input  logic [AxiAddrW-1:0]           s_axi_araddr_i,
+  output logic                          s_axi_rvalid_o,
+  input  logic                          s_axi_rready_i,
+  output logic [31:0]                   s_axi_rdata_o,
+  output logic [1:0]                    s_axi_rresp_o,
+
+  output trace_t                        trace_o
+);
+
+  // front end
+  logic [MaxThreads-1:0]                head_valid;
+  pkt_t [MaxThreads-1:0]                head_pkt;
+  logic                                 pop_valid;
+  tid_t                                 pop_tid;
+  logic [MaxThreads-1:0]                fetch_en;
+
+  // pipeline
+  pkt_t                                 r_pkt;
+  pipe_t                                pipe;
+  redirect_t                            redirect;
+  loop_upd_t                            loop_upd;
+  wdec_t                                wdec;
+  kill_t                                abandon;
+
+  // thread control
+  run_ctl_t                             run_ctl;
+  sched_cfg_t                           sched_cfg;
+  thread_state_e [MaxThreads-1:0]       thread_state;
+  logic                                 sched_wr_valid;
+  logic [31:0]                          sched_wr_data;
+  logic                                 pc_wr_valid;
+  tid_t                                 pc_wr_tid;
+  logic [31:0]                          pc_wr_data;
+  logic [MaxThreads-1:0][31:0]          arch_pc;
+
+  // operands in E1
+  opnd_t [NumSlots-1:0]                 opnd;
+  logic [NumPorts-1:0][31:0]            cs_val;
+  logic [NumPreds-1:0][7:0]             preds;
+  logic [31:0]                          usr_val;
+  logic [31:0]                          hist_val;
+  logic [NumSlots-1:0]                  slot_en;
+  logic                                 req_ok;
+  pres_t [NumSlots-1:0]                 cmp_e1;
+  logic [NumPorts-1:0]                  misalign;
+
+  // results
+  lane_t [NumSlots-1:0]                 lane_e2;
+  lane_t [NumPorts-1:0]                 base_e2;
+  pres_t [NumSlots-1:0]                 pred_e2;
+  flow_res_t                            flow_res;
+  xu_w_t [1:0]                          xu_w;
+  lane_t [NumPorts-1:0]                 ld_w;
+  dstat_t [NumPorts-1:0]                dstat_w;
+  trace_st_t [NumPorts-1:0]             st_w;
+  rf_trace_t                            rf_trace;
+
+  // performance events
+  logic                                 perf_issue;
+  tid_t                                 perf_issue_tid;
+  logic                                 perf_empty;
+  logic [1:0][3:0]                      perf_macs;
+
+  eel_fetch #(
+    .NUM_THREADS(NUM_THREADS)
+  ) u_fetch (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .imem_req_o(imem_req_o),
+    .imem_rsp_i(imem_rsp_i),
+    .redirect_i(redirect),
+    .loop_upd_i(loop_upd),
+    .fetch_en_i(fetch_en),
+    .sched_cfg_i(sched_cfg),
+    .pop_valid_i(pop_valid),
+    .pop_tid_i(pop_tid),
+    .head_valid_o(head_valid),
+    .head_pkt_o(head_pkt)
+  );
+
+  eel_sched #(
+    .NUM_THREADS(NUM_THREADS)
+  ) u_sched (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .head_valid_i(head_valid),
+    .head_pkt_i(head_pkt),
+    .pop_valid_o(pop_valid),
+    .pop_tid_o(pop_tid),
+    .r_pkt_o(r_pkt),
+    .pipe_o(pipe),
+    .redirect_i(redirect),
+    .wdec_i(wdec),
+    .wake_i(dmem_wake_i),
+    .run_ctl_i(run_ctl),
+    .sched_cfg_i(sched_cfg),
+    .state_o(thread_state),
+    .fetch_en_o(fetch_en),
+    .abandon_o(abandon),
+    .perf_issue_o(perf_issue),
+    .perf_issue_tid_o(perf_issue_tid),
+    .perf_empty_o(perf_empty)
+  );
+
+  eel_regfile #(
+    .NUM_THREADS(NUM_THREADS),
+    .NUM_GPRS(NUM_GPRS)
+  ) u_regfile (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .r_pkt_i(r_pkt),
+    .pipe_i(pipe),
+    .opnd_o(opnd),
+    .cs_o(cs_val),
+    .preds_o(preds),
+    .usr_o(usr_val),
+    .hist_o(hist_val),
+    .lane_e2_i(lane_e2),
+    .base_e2_i(base_e2),
+    .pred_e2_i(pred_e2),
+    .flow_res_i(flow_res),
+    .xu_w_i(xu_w),
+    .ld_w_i(ld_w),
+    .wdec_i(wdec),
+    .rf_trace_o(rf_trace)
+  );
+
+  for (genvar x = 0; x < 2; x++) begin : g_xu
+    eel_xu #(
+      .SLOT(x)
+    ) u_xu (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .r_uop_i(r_pkt.uop[x]),
+      .pipe_i(pipe),
+      .opnd_i(opnd[x]),
+      .hist_i(hist_val),
+      .en_e1_i(slot_en[x]),
+      .cmp_e1_o(cmp_e1[x]),
+      .lane_e2_o(lane_e2[x]),
+      .pred_e2_o(pred_e2[x]),
+      .w_o(xu_w[x]),
+      .macs_o(perf_macs[x])
+    );
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_du
+    eel_du #(
+      .PORT(p)
+    ) u_du (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .r_uop_i(r_pkt.uop[SlotD0+p]),
+      .pipe_i(pipe),
+      .opnd_i(opnd[SlotD0+p]),
+      .cs_i(cs_val[p]),
+      .en_e1_i(slot_en[SlotD0+p]),
+      .req_ok_e1_i(req_ok),
+      .misalign_e1_o(misalign[p]),
+      .cmp_e1_o(cmp_e1[SlotD0+p]),
+      .lane_e2_o(lane_e2[SlotD0+p]),
+      .base_e2_o(base_e2[p]),
+      .pred_e2_o(pred_e2[SlotD0+p]),
+      .dmem_req_o(dmem_req_o[p]),
+      .dmem_rsp_i(dmem_rsp_i[p]),
+      .ld_w_o(ld_w[p]),
+      .stat_w_o(dstat_w[p]),
+      .st_w_o(st_w[p]),
+      .wdec_i(wdec),
+      .abandon_i(abandon)
+    );
+  end
+
+  eel_flow #(
+    .NUM_THREADS(NUM_THREADS)
+  ) u_flow (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .r_pkt_i(r_pkt),
+    .pipe_i(pipe),
+    .preds_i(preds),
+    .usr_i(usr_val),
+    .hist_i(hist_val),
+    .opnd_i(opnd),
+    .cmp_e1_i(cmp_e1),
+    .misalign_e1_i(misalign),
+    .en_e1_o(slot_en),
+    .req_ok_e1_o(req_ok),
+    .flow_res_o(flow_res),
+    .redirect_o(redirect),
+    .loop_upd_o(loop_upd),
+    .dstat_w_i(dstat_w),
+    .wdec_o(wdec),
+    .run_ctl_i(run_ctl),
+    .pc_wr_valid_i(pc_wr_valid),
+    .pc_wr_tid_i(pc_wr_tid),
+    .pc_wr_data_i(pc_wr_data),
+    .pc_o(arch_pc),
+    .sched_cfg_i(sched_cfg),
+    .sched_wr_valid_o(sched_wr_valid),
+    .sched_wr_data_o(sched_wr_data),
+    .rf_trace_i(rf_trace),
+    .st_w_i(st_w),
+    .trace_o(trace_o)
+  );
+
+  eel_ctl #(
+    .NUM_THREADS(NUM_THREADS)
+  ) u_ctl (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .s_axi_awvalid_i(s_axi_awvalid_i),
+    .s_axi_awready_o(s_axi_awready_o),
+    .s_axi_awaddr_i(s_axi_awaddr_i),
+    .s_axi_wvalid_i(s_axi_wvalid_i),
+    .s_axi_wready_o(s_axi_wready_o),
+    .s_axi_wdata_i(s_axi_wdata_i),
+    .s_axi_wstrb_i(s_axi_wstrb_i),
+    .s_axi_bvalid_o(s_axi_bvalid_o),
+    .s_axi_bready_i(s_axi_bready_i),
+    .s_axi_bresp_o(s_axi_bresp_o),
+    .s_axi_arvalid_i(s_axi_arvalid_i),
+    .s_axi_arready_o(s_axi_arready_o),
+    .s_axi_araddr_i(s_axi_araddr_i),
+    .s_axi_rvalid_o(s_axi_rvalid_o),
+    .s_axi_rready_i(s_axi_rready_i),
+    .s_axi_rdata_o(s_axi_rdata_o),
+    .s_axi_rresp_o(s_axi_rresp_o),
+    .irq_i(irq_i),
+    .run_ctl_o(run_ctl),
+    .sched_cfg_o(sched_cfg),
+    .sched_wr_valid_i(sched_wr_valid),
+    .sched_wr_data_i(sched_wr_data),
+    .state_i(thread_state),
+    .pc_wr_valid_o(pc_wr_valid),
+    .pc_wr_tid_o(pc_wr_tid),
+    .pc_wr_data_o(pc_wr_data),
+    .pc_i(arch_pc),
+    .perf_issue_i(perf_issue),
+    .perf_issue_tid_i(perf_issue_tid),
+    .perf_empty_i(perf_empty),
+    .perf_park_i(wdec.valid & wdec.park),
+    .perf_macs_i(perf_macs),
+    .perf_macs_commit_i(wdec.valid & wdec.commit)
+  );
+
+endmodule
