@@ -217,3 +217,47 @@ packet parks, a load of it that was answered OK sets the done bit and keeps
 its data. The replay does not send that load again and returns the kept data
 in W. The entry is cleared when the packet commits, takes an exception, or is
 abandoned by a halt or an interrupt (``abandon_o``).
+
+Micro-op fields
+---------------
+
+The decoder fills ``uop_t`` as below, so that every unit reads the same field
+for the same purpose. An empty slot and a nop have class ``UC_NOP`` and no
+register references. ``imm`` is already sign- or zero-extended and scaled to
+bytes. Register references (``a``, ``b``, ``c``, ``d``, ``base_upd``) carry an
+enable, a pair flag and a register id.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Fields
+   * - ALU32
+     - ``op`` is ``alu_op_e``. ``a`` = rs, ``b`` = rt, or the value ``imm``
+       when ``b_imm`` is set. movhi and the duplex add read rd as ``a``. movi
+       returns ``imm``. ``d`` = rd, a pair for combine, which returns
+       ``{a, b}``. Compares set ``pd_en`` and ``pd``. Predicate logic reads
+       ``ps`` and ``pt`` (pre-packet values from ``preds_i``). mux uses the
+       condition field as its select: ``cond.en`` is set, the unit takes
+       ``en_e1_i`` as the select and writes ``d`` whatever the select.
+   * - Memory
+     - ``mem`` gives the access. ``a`` = base rs. ``b`` = the index register
+       (``AM_REG``) or M0/M1 as register id 32 or 33 (``AM_POSTM``,
+       ``AM_CIRC``, ``AM_BREV``, with ``mem.msel``). ``c`` = store data (a
+       pair for doublewords) or the memop register operand. ``imm`` = byte
+       offset. ``d`` = load destination with ``d_long`` set. ``base_upd`` = rs
+       for the post-increment modes. A memop immediate operand is in ``aux``.
+   * - Flow
+     - ``fl.op`` is ``flow_op_e``. ``a`` = rs (jumpr, callr, cmpjump, loop
+       with a register count, tfrcr), ``b`` = rt of cmpjump. ``imm`` = byte
+       offset of jump, call and cmpjump, and of the loop start. ``fl.cnt`` is
+       the loop count or the trap number. ``fl.cr`` is the control register of
+       tfrcr and tfrrc. call and callr write ``d`` = R31. cmpjump sets
+       ``pd_en`` and ``pd``. tfrrc writes ``d`` = rd and reads M0 to CS1 as
+       ``a`` = id 32 to 35. tfrcr to M0 to CS1 writes ``d`` = id 32 to 35.
+   * - XU
+     - ``op`` is ``xu_op_e`` and ``aux`` its aux field. ``a`` = Rss or Rs,
+       ``b`` = Rtt or Rt, ``c`` = the accumulator Rdd or Rd when the operation
+       reads it. ``d`` = Rdd or Rd with ``d_long`` set, or ``pd`` with
+       ``pd_long`` for vector compares. ``usr_wr`` marks an instruction that
+       can saturate, and ``hist_wr`` vacs.

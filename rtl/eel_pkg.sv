@@ -229,6 +229,7 @@ package eel_pkg;
     logic       level;
     logic       regcount;
     logic [4:0] cr;
+    logic [9:0] cnt;
   } flow_uop_t;
 
   // one slot of a decoded packet
