@@ -1,0 +1,48 @@
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+BUILD ?= build
+RTL_F := rtl/eel_core.f
+TOP := eel_core
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+.PHONY: all lint lint-verilator lint-slang elab test test-unit test-top iss clean
+
+all: lint test elab
+
+# lint
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall rtl/eel_lint.vlt -F $(RTL_F) --top-module $(TOP)
+	$(VERILATOR) --lint-only -Wall rtl/eel_lint.vlt -F $(RTL_F) --top-module $(TOP) -GNUM_THREADS=2 -GNUM_GPRS=16
+
+lint-slang:
+	$(SLANG) -q -F $(RTL_F) --top $(TOP) -Werror
+	$(SLANG) -q -F $(RTL_F) --top $(TOP) -Werror -G NUM_THREADS=2 -G NUM_GPRS=16
+
+# elaboration checks
+
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s scripts/elab.ys
+
+# tests
+
+test: test-unit test-top
+
+test-unit:
+	$(PYTHON) dv/run_unit.py --build $(BUILD)/unit
+
+test-top: iss
+	$(PYTHON) dv/run_tests.py --build $(BUILD)
+
+iss:
+	$(MAKE) -C dv/iss BUILD=$(abspath $(BUILD))/iss
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,141 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and later a second time against the specification.
+Each row gives a failing case that was shown by working it through the plan,
+its severity, the fix that the specification now carries, and the test or run
+that covers it. "Not yet covered" means that no test in the repository runs the
+case yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - FIR window loads at a and a+4 of one packet hit one row of one bank in
+       nearly every packet. One port is retried, every MAC packet replays, and
+       MAC utilization halves.
+     - high
+     - Two reads of one cycle in one row of a bank are served from one row
+       read. The FIR packet shape uses one doubleword load per MAC packet.
+     - Not yet covered
+   * - 2
+     - A store on D0 is performed while the D1 load of the same packet is
+       retried by L2. An interrupt abandons the packet, another thread sees the
+       store, and the replay stores again. With ERROR the abort is imprecise.
+     - high
+     - The memory decides both ports together and performs a write only when
+       neither request is retried or answered ERROR.
+     - Not yet covered
+   * - 3
+     - A load and a store to one word in one packet. If the store is served
+       first, the replayed load sees the new value and the log depends on
+       arbitration.
+     - high
+     - A read and a write meeting on one bank serve the read and retry the
+       write. Two writes of one cycle are performed port 0 first.
+     - Not yet covered
+   * - 4
+     - The core is reset between the two passes of a memop and the bank stays
+       locked. A memop packet with a trap sends its lock-read and never
+       unlocks.
+     - high
+     - The memory shares the core's reset and drops locks and retried accesses.
+       A packet with a fault known in E1 sends no request.
+     - Not yet covered
+   * - 5
+     - The reserved thread's line rises between the passes of its memop, and
+       the handler issues in cycle 13 or 14.
+     - high
+     - A memop's first pass issues only in the thread's own turn, and its
+       write pass exactly four cycles later. The write pass never parks or
+       faults, so it does not delay the handler.
+     - Not yet covered
+   * - 6
+     - The reserved thread's load is retried during the drain before its
+       handler, and the refetch of the packet and of the vector adds cycles.
+     - high
+     - eel_fetch keeps the reserved thread's first vector packet decoded in a
+       one-entry buffer.
+     - Not yet covered
+   * - 7
+     - In dynamic mode the reserved thread borrows a turn, is not ready at its
+       own turn, and its issue interval reaches 7 or 8. A loop setup from a
+       register stalled decode.
+     - high
+     - The reserved thread issues only in its own turns. Loop counts from
+       registers reach fetch from E2, and only the loop-end packet waits.
+       USR and HIST are scoreboard resources.
+     - Not yet covered
+   * - 8
+     - Two threads increment one word with memops, and the woken thread's
+       replay always meets the bank locked again.
+     - medium
+     - New memop first passes are held while another thread is woken and has
+       not re-issued. The reserved thread is exempt.
+     - Not yet covered
+   * - 9
+     - A wake arriving between a replay's request and its RETRY answer was
+       ignored, and the thread hung.
+     - medium
+     - A thread records its wake from the cycle its requests leave in E2.
+     - Not yet covered
+   * - 10
+     - Single step of a packet whose two ports meet on one bank halted the
+       thread after the park, so every step repeated the first pass.
+     - medium
+     - A stepped packet that parks waits for its wake and replays, and the
+       step ends at commit or exception.
+     - Not yet covered
+   * - 11
+     - A one-packet hardware loop in four threads redirects fetch on every
+       back edge and needs more lines than the port delivers.
+     - medium
+     - eel_fetch predicts the back edge at decode and serves a loop-0 body of
+       up to two lines from its queue.
+     - Not yet covered
+   * - 12
+     - A layout of the whole core is too large for the flow on these machines.
+     - medium
+     - make pnr runs unit by unit from one config and SDC, with eel_regfile at
+       reduced size.
+     - Not yet covered
+   * - 13
+     - Dynamic mode: a load writes R1 (usable at distance 4), a younger
+       packet writes R1 only under a false predicate (distance 2). A
+       scoreboard that keeps one ready time per register lets a reader of R1
+       issue before the load data exists.
+     - high
+     - The scoreboard compares a reader against the write masks of every
+       older in-flight packet of its thread, and a conditional write counts,
+       so the load still holds the reader. The bypass takes the youngest write
+       whose condition held.
+     - Not yet covered
+   * - 14
+     - One port answers ERROR and the other RETRY. The packet parks, replays
+       and gets the same answers for ever, never reaching its data-abort
+       handler.
+     - high
+     - ERROR on either port beats RETRY on the other. The packet raises the
+       data ERROR exception and clears its replay entries.
+     - Not yet covered
+   * - 15
+     - A load answered OK keeps its data in the replay entry, the replay of the
+       other load faults, and the handler's first load receives the kept data.
+     - high
+     - The replay entries of a thread are also cleared when its packet takes
+       an exception.
+     - Not yet covered
+   * - 16
+     - A younger packet's request restarts the thread's wake record and drops
+       an early wake for the older packet, which then parks for ever.
+     - high
+     - The wake is recorded per in-flight packet from its E2, and a younger
+       request never clears an older packet's record.
+     - Not yet covered
