@@ -142,7 +142,9 @@ each word are its parse field, and bits 29:28 are its loop-end marks.
      - Reserved. The packet is illegal.
 
 A packet ends at the first word whose parse field is 10 or 00, and holds at
-most four words. The loop-end marks of a packet are bits 29:28 of its last word
+most four words. A word with parse field 11 does not end the packet, and a
+packet that no word ends within four words is four words long. Both are
+illegal. The loop-end marks of a packet are bits 29:28 of its last word
 (bit 28 ends loop 0, bit 29 ends loop 1). The marks of other words are ignored.
 A packet may lie across a 16-byte line boundary.
 
@@ -222,6 +224,11 @@ Instructions that can be conditional carry a five-bit condition field.
 Without W the predicate is read as it was before the packet. A conditional
 instruction whose condition is false has no effect, raises no exception and
 sends no memory request.
+
+Only ALU32 compares (register and immediate forms) and cmpjump produce
+``.new`` values. A compare that is itself conditional and whose condition is
+false produces none, and a ``.new`` read of its predicate then gives the value
+before the packet.
 
 Encoding
 --------
@@ -363,7 +370,8 @@ Immediate form, bit 25 = 1::
        imm[11:7] other than zero are reserved.
    * - 4
      - cmpi.eq
-     - P(rd[1:0]) = (rs == s12)
+     - P(rd[1:0]) = (rs == s12). rd[4:2] must be zero, as for all three
+       immediate compares.
    * - 5
      - cmpi.gt
      - P(rd[1:0]) = (rs > s12), signed
@@ -674,6 +682,10 @@ when it changes a result. Lanes are numbered from bit 0.
      - reserved
      -
 
+sat (aux[2]) is allowed only on vadd and vsub. Every aux bit that an
+operation does not use must be zero, so and64, or64, xor64, mpyi and lmsmac
+take no aux bits, and the shifts, compares and min/max only the lane size.
+
 For vmpyh and vmpywh, f(p) shifts p left by one when aux[1] is set (fractional),
 adds 0x8000 when aux[0] is set (rounding), and saturates the result to 32 bits
 (vmpyh) or 48 bits (vmpywh) when aux[2] is set, before the high part is taken.
@@ -765,7 +777,8 @@ is the one at SA0, and otherwise LC0 becomes 0 and loop 1 is examined. Loop 1 is
 examined when the packet has mark 1, takes no jump and does not go back to
 SA0, with the same rule on LC1 and SA1. Otherwise the next packet is the
 sequential one. A packet can end both loops. A taken jump in a loop-end packet
-wins, and neither count changes.
+wins, and neither count changes. The back edge goes to SAn as it was before
+the packet, even when the packet itself writes SAn by tfrcr.
 
 Exceptions and interrupts
 -------------------------
@@ -806,6 +819,12 @@ faults, the first in the table wins.
      - 0x80 + k
      - 0x60
      - address of the packet not yet executed
+
+The trap exception takes ELR = the sequential next packet even in a loop-end
+packet. rte behaves as a taken jump, so its packet has no loop handling, and
+its commit-log record lists ``status``. Control registers with fixed zero bits
+(EVB, USR, STATUS, SCHED) are listed in the commit log with those bits
+cleared.
 
 An ERROR answer on either data port takes priority over RETRY on the other,
 so a packet with one of each raises the data ERROR exception and does not

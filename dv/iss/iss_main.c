@@ -1,0 +1,130 @@
+#include <stdlib.h>
+#include <string.h>
+
+#include "eel_iss.h"
+
+static void usage(void) {
+  fprintf(stderr, "usage: eel_iss --dir OUTDIR --log FILE [--max-packets N]\n");
+  exit(1);
+}
+
+static FILE *open_in(const char *dir, const char *name) {
+  char path[4096];
+  snprintf(path, sizeof(path), "%s/%s", dir, name);
+  FILE *f = fopen(path, "r");
+  if (!f) {
+    fprintf(stderr, "eel_iss: cannot open %s\n", path);
+    exit(1);
+  }
+  return f;
+}
+
+static void load_imem(machine_t *m, const char *dir) {
+  FILE *f = open_in(dir, "imem.hex");
+  char line[256];
+  unsigned index = 0;
+  while (fgets(line, sizeof(line), f)) {
+    char *end;
+    if (line[0] == '\n' || line[0] == '\r' || line[0] == '/') continue;
+    if (line[0] == '@') {
+      index = (unsigned)strtoul(line + 1, NULL, 16);
+      continue;
+    }
+    unsigned long word = strtoul(line, &end, 16);
+    if (end == line) continue;
+    if (index >= IMEM_BYTES / 4) {
+      fprintf(stderr, "eel_iss: imem.hex is larger than the instruction memory\n");
+      exit(1);
+    }
+    m->imem[index++] = (uint32_t)word;
+  }
+  fclose(f);
+}
+
+static void load_dmem(machine_t *m, const char *dir) {
+  FILE *f = open_in(dir, "dmem.txt");
+  unsigned long addr, word;
+  while (fscanf(f, "%lx %lx", &addr, &word) == 2) {
+    uint8_t *p;
+    if (addr + 4 <= TCM_BASE + (unsigned long)TCM_BYTES)
+      p = m->tcm + (addr - TCM_BASE);
+    else if (addr >= L2_BASE && addr + 4 <= (unsigned long)L2_BASE + L2_BYTES)
+      p = m->l2 + (addr - L2_BASE);
+    else {
+      fprintf(stderr, "eel_iss: dmem address %08lx is not mapped\n", addr);
+      exit(1);
+    }
+    for (int i = 0; i < 4; i++) p[i] = (uint8_t)(word >> (8 * i));
+  }
+  fclose(f);
+}
+
+static int load_threads(machine_t *m, const char *dir) {
+  FILE *f = open_in(dir, "threads.txt");
+  int tid, started = 0;
+  unsigned long pc;
+  while (fscanf(f, "%d %lx", &tid, &pc) == 2) {
+    if (tid < 0 || tid >= NUM_THREADS) {
+      fprintf(stderr, "eel_iss: bad thread %d\n", tid);
+      exit(1);
+    }
+    m->thread[tid].pc = (uint32_t)pc;
+    m->thread[tid].running = 1;
+    m->thread[tid].cr[CR_TID] = (uint32_t)tid;
+    started++;
+  }
+  fclose(f);
+  return started;
+}
+
+int main(int argc, char **argv) {
+  const char *dir = NULL, *log_name = NULL;
+  unsigned long long max_packets = 200000;
+
+  for (int i = 1; i < argc; i++) {
+    if (!strcmp(argv[i], "--dir") && i + 1 < argc)
+      dir = argv[++i];
+    else if (!strcmp(argv[i], "--log") && i + 1 < argc)
+      log_name = argv[++i];
+    else if (!strcmp(argv[i], "--max-packets") && i + 1 < argc)
+      max_packets = strtoull(argv[++i], NULL, 0);
+    else
+      usage();
+  }
+  if (!dir || !log_name) usage();
+
+  machine_t *m = calloc(1, sizeof(*m));
+  if (!m) return 1;
+  m->tcm = calloc(1, TCM_BYTES);
+  m->l2 = calloc(1, L2_BYTES);
+  if (!m->tcm || !m->l2) return 1;
+  load_imem(m, dir);
+  load_dmem(m, dir);
+  int live = load_threads(m, dir);
+
+  FILE *log = fopen(log_name, "w");
+  if (!log) {
+    fprintf(stderr, "eel_iss: cannot write %s\n", log_name);
+    return 1;
+  }
+
+  /* round robin, one packet per running thread */
+  unsigned long long packets = 0;
+  while (live > 0) {
+    for (int tid = 0; tid < NUM_THREADS; tid++) {
+      if (!m->thread[tid].running) continue;
+      if (packets++ >= max_packets) {
+        fclose(log);
+        fprintf(stderr, "eel_iss: stopped after %llu packets with %d threads running\n",
+                max_packets, live);
+        return 2;
+      }
+      if (step_thread(m, tid, log)) {
+        m->thread[tid].running = 0;
+        live--;
+      }
+    }
+  }
+  fclose(log);
+  return 0;
+}
