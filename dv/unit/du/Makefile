@@ -1,0 +1,26 @@
+ROOT := $(abspath ../../..)
+BUILD ?= $(ROOT)/build/du
+SEED ?= 1
+CYCLES ?= 200000
+VERILATOR ?= verilator
+
+RTL := $(ROOT)/rtl/eel_pkg.sv $(ROOT)/rtl/eel_alu32.sv $(ROOT)/rtl/eel_agu.sv $(ROOT)/rtl/eel_du.sv
+
+.PHONY: all run lint clean
+
+all: lint run
+
+lint:
+	$(VERILATOR) --lint-only -Wall $(ROOT)/rtl/eel_lint.vlt -I$(ROOT)/rtl $(RTL) --top-module eel_du
+
+$(BUILD)/Vtb_du: tb_du.sv $(RTL)
+	mkdir -p $(BUILD)
+	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	  -I$(ROOT)/rtl $(ROOT)/rtl/eel_lint.vlt $(RTL) tb_du.sv --top-module tb_du \
+	  --Mdir $(BUILD)/obj -o $(BUILD)/Vtb_du
+
+run: $(BUILD)/Vtb_du
+	$(BUILD)/Vtb_du +seed=$(SEED) +cycles=$(CYCLES)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,30 @@
+# eel_du unit testbench
+
+The testbench drives one `eel_du` (port 0) through a model of the pipeline stages, the scheduler and the W decision. A second, standalone `eel_agu` is driven with directed and random vectors. The reference model is written in the testbench from the instruction set, with 64-bit integer arithmetic for the circular increment and a bit loop for the bit reverse.
+
+## Stimulus
+
+Each cycle a random thread issues a packet into R, or the slot stays empty. About 20 percent of packets hold an ALU32 operation and 70 percent a load, store or memop in a random mode and size. A store is held back while its thread has a packet in R or E1. Conditions are false for 15 percent of packets, and 4 percent carry a fault from another slot.
+
+The memory answers every request two cycles later with RETRY (20 percent), ERROR (5 percent) or OK, and with random load data that is zero beyond the size. The other port of the packet is given its own random code. The W decision follows the priority of the specification, so a load answered OK is often parked by a retry on the other port. A parked thread is woken after zero to six cycles and issues the same packet again, or is abandoned instead (3 percent per cycle).
+
+Circular operands place the base near a buffer that may lie at either end of the address space, with lengths of 0, 1 to 4, 16, 0xFFFF or random, and increments below, equal to and above the length in both directions.
+
+## Checks
+
+| Stage | Outputs compared with the model |
+| --- | --- |
+| E1 | `misalign_e1_o`, `cmp_e1_o` |
+| E2 | every field of `dmem_req_o`, `lane_e2_o`, `base_e2_o`, `pred_e2_o` |
+| W | `ld_w_o` (extension of fresh or kept data), `stat_w_o`, `st_w_o` |
+
+The replay entry is modelled per thread, including the rule that the replay spends the done bit when it reaches E2. The run fails if any of the following was never seen: circular wraps up and down, a wrap with an increment of at least the length, a bit-reversed access, a misaligned access, a negative signed byte and halfword, a stored access, a kept load, a replay returned in W, an abandon, and a request that left from a packet removed in E2.
+
+## Running
+
+```
+make -C dv/unit/du            # lint eel_du, build and run seed 1
+make -C dv/unit/du run SEED=7 CYCLES=500000
+```
+
+The build goes to `build/du/`. The last line of the run is `TB PASS cycles=N` or `TB FAIL errors=N`.
