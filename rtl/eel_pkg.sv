@@ -253,7 +253,6 @@ package eel_pkg;
     logic       pd_en;
     logic [1:0] pd;
     logic       pd_long;
-    logic       ps_b;
     logic [1:0] ps;
     logic [1:0] pt;
     logic       usr_wr;
