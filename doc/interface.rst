@@ -418,7 +418,9 @@ Thread t has a block at 0x400 + 0x200 t.
 
 Start moves a HALTED thread to RUNNING at PC. Halt stops a thread at its next
 packet boundary, abandoning a parked packet. Resume ends WAITING. Step runs one
-packet of a HALTED thread and halts it again. Access to PC, R[n] or C[n] of a
+packet of a HALTED thread and halts it again. Start and step are ignored unless
+the thread is HALTED, and resume unless it is WAITING. A write of a register
+that is read-only answers SLVERR. Access to PC, R[n] or C[n] of a
 thread that is not HALTED answers SLVERR and has no effect. A thread of a
 number at or above ``NUM_THREADS`` answers DECERR.
 

@@ -255,11 +255,12 @@ module eel_ctl
     run_ctl_d = '0;
     pc_wr_valid_d = 1'b0;
     if (wr_do && wr_region == DEC_THREAD) begin
+      // start and step act only on a halted thread, resume only on a waiting one
       if (wr_offset == ThrCtrl) begin
-        run_ctl_d.start[wr_tid] = wr_data[0];
+        run_ctl_d.start[wr_tid] = wr_data[0] && state_i[wr_tid] == TS_HALTED;
         run_ctl_d.halt[wr_tid] = wr_data[1];
-        run_ctl_d.resume[wr_tid] = wr_data[2];
-        run_ctl_d.step[wr_tid] = wr_data[3];
+        run_ctl_d.resume[wr_tid] = wr_data[2] && state_i[wr_tid] == TS_WAITING;
+        run_ctl_d.step[wr_tid] = wr_data[3] && state_i[wr_tid] == TS_HALTED && !wr_data[0];
       end
       if (wr_offset == ThrPc) begin
         pc_wr_valid_d = 1'b1;

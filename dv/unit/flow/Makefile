@@ -1,0 +1,29 @@
+ROOT  := $(abspath ../../..)
+BUILD := $(ROOT)/build/flow
+RTL   := $(ROOT)/rtl
+SEEDS ?= 1 2 3 4 5 6 7 8
+
+SRCS := $(RTL)/eel_pkg.sv $(RTL)/eel_flow_cond.sv $(RTL)/eel_flow_trace.sv $(RTL)/eel_flow.sv
+VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME \
+  -I$(RTL) --timescale 1ns/1ps --top-module tb_flow -j 2
+
+.PHONY: all lint run clean
+
+all: run
+
+lint:
+	verilator --lint-only -Wall -I$(RTL) $(RTL)/eel_lint.vlt $(SRCS) --top-module eel_flow
+	slang -q -I $(RTL) $(SRCS) --top eel_flow
+
+$(BUILD)/Vtb_flow: $(SRCS) tb_flow.sv
+	mkdir -p $(BUILD)
+	verilator $(VFLAGS) --Mdir $(BUILD)/obj -o $(BUILD)/Vtb_flow $(SRCS) $(RTL)/eel_lint.vlt tb_flow.sv > $(BUILD)/build.log
+
+run: lint $(BUILD)/Vtb_flow
+	@set -e; for s in $(SEEDS); do \
+	  $(BUILD)/Vtb_flow +seed=$$s | tee $(BUILD)/seed$$s.log | grep -v '^-'; \
+	  grep -q '^TB PASS' $(BUILD)/seed$$s.log; \
+	done
+
+clean:
+	rm -rf $(BUILD)
