@@ -46,3 +46,8 @@ iss:
 
 clean:
 	rm -rf $(BUILD)
+
+# protocol models, run outside CI
+.PHONY: model
+model:
+	model/run.sh

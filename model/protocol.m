@@ -1,0 +1,538 @@
+const
+  NUM_THREADS : 2;
+  ITERATIONS : 2;
+  NO_THREAD : 2;
+
+  -- reserved thread, or NO_THREAD for no reservation
+  RESERVED : NO_THREAD;
+
+  HOLD_RULE : true;
+  HOLD_SEES_EARLY_WAKE : true;
+  HOLD_EXEMPTS_REPLAY : true;
+  UNLOCK_WAKE_PROMPT : true;
+  CONFLICT_WAKE : true;
+  RANDOM_RETRY : true;
+  SPURIOUS_WAKE : false;
+
+  STREAK_BOUND : 1;
+
+type
+  tid_t : 0..NUM_THREADS-1;
+  owner_t : 0..NUM_THREADS;
+  port_t : 0..1;
+  row_t : 0..1;
+  pc_t : 0..2;
+  iter_t : 0..ITERATIONS;
+  word_t : 0..NUM_THREADS*ITERATIONS;
+  streak_t : 0..STREAK_BOUND+1;
+
+  code_t : enum { RSP_OK, RSP_RETRY };
+
+  state_t : enum {
+    TS_READY,
+    TS_WAIT,
+    TS_PARKED,
+    TS_MID,
+    TS_UNLOCK,
+    TS_DONE
+  };
+
+  req_t : record
+    valid : boolean;
+    we : boolean;
+    lock : boolean;
+    unlock : boolean;
+    row : row_t;
+    wdata : word_t;
+  end;
+
+  rsp_t : record
+    valid : boolean;
+    code : code_t;
+    rdata : word_t;
+  end;
+
+  thread_t : record
+    st : state_t;
+    pc : pc_t;
+    iter : iter_t;
+    replay : boolean;
+    woken : boolean;
+    wake_rec : boolean;
+    sent : array [port_t] of boolean;
+    row1 : row_t;
+    done : array [port_t] of boolean;
+    kept : array [port_t] of word_t;
+    mdata : word_t;
+  end;
+
+var
+  core : array [tid_t] of thread_t;
+  rsp : array [tid_t] of array [port_t] of rsp_t;
+
+  mem : array [row_t] of word_t;
+  lock_owner : owner_t;
+  waiter : array [tid_t] of boolean;
+  wake_out : array [tid_t] of boolean;
+
+  -- reference values kept beside the design
+  served : array [tid_t] of array [port_t] of word_t;
+  serve_count : array [tid_t] of array [port_t] of 0..2;
+  store_count : array [tid_t] of 0..2;
+  memops : 0..NUM_THREADS*ITERATIONS;
+  streak : array [tid_t] of streak_t;
+  blocked_in_hold : array [tid_t] of boolean;
+
+-- packet requests
+
+function packet_req(t : tid_t; p : port_t) : req_t;
+var
+  r : req_t;
+begin
+  alias c : core[t] do
+    r.valid := false;
+    r.we := false;
+    r.lock := false;
+    r.unlock := false;
+    r.row := 0;
+    r.wdata := 0;
+
+    switch c.pc
+    case 0:
+      r.valid := p = 0;
+      r.lock := p = 0;
+    case 1:
+      r.valid := true;
+      if p = 1 then
+        r.row := c.row1;
+      end;
+    case 2:
+      r.valid := true;
+      r.row := 1;
+      r.we := p = 1;
+      r.wdata := t + 1;
+    end;
+
+    if c.done[p] then
+      r.valid := false;
+    end;
+
+    if !r.valid then
+      undefine r;
+      r.valid := false;
+    end;
+  end;
+  return r;
+end;
+
+-- wakes
+
+procedure deliver_wake(t : tid_t);
+begin
+  alias c : core[t] do
+    if c.st = TS_WAIT then
+      c.wake_rec := true;
+    elsif c.st = TS_PARKED then
+      c.st := TS_READY;
+      c.woken := true;
+    end;
+  end;
+end;
+
+procedure send_wake(t : tid_t);
+begin
+  if UNLOCK_WAKE_PROMPT then
+    deliver_wake(t);
+  else
+    wake_out[t] := true;
+  end;
+end;
+
+-- memory side
+
+procedure memory_cycle(t : tid_t; req : array [port_t] of req_t; random : array [port_t] of boolean);
+var
+  retry : array [port_t] of boolean;
+  any_retry : boolean;
+  lock_retry : boolean;
+begin
+  for p : port_t do
+    retry[p] := false;
+  end;
+  lock_retry := false;
+
+  -- locked bank
+  for p : port_t do
+    if req[p].valid & lock_owner != NO_THREAD & lock_owner != t then
+      retry[p] := true;
+      lock_retry := true;
+    end;
+  end;
+
+  -- conflicts inside the cycle
+  if req[0].valid & req[1].valid & !retry[0] & !retry[1] then
+    if req[0].we != req[1].we then
+      if req[0].we then
+        retry[0] := true;
+      else
+        retry[1] := true;
+      end;
+    elsif !req[0].we & req[0].row != req[1].row then
+      retry[1] := true;
+    end;
+  end;
+
+  -- injected retries
+  for p : port_t do
+    if req[p].valid & random[p] & !req[p].unlock then
+      retry[p] := true;
+    end;
+  end;
+
+  any_retry := false;
+  for p : port_t do
+    if req[p].valid & retry[p] then
+      any_retry := true;
+    end;
+  end;
+
+  -- starvation count, one step per lock hold
+  if lock_retry then
+    if lock_owner != RESERVED & !blocked_in_hold[t] then
+      if streak[t] <= STREAK_BOUND then
+        streak[t] := streak[t] + 1;
+      end;
+      blocked_in_hold[t] := true;
+    end;
+    waiter[t] := true;
+  else
+    streak[t] := 0;
+  end;
+
+  if any_retry & !lock_retry & (CONFLICT_WAKE | exists p : port_t do random[p] & req[p].valid end) then
+    wake_out[t] := true;
+  end;
+
+  -- serve
+  for p : port_t do
+    if req[p].valid then
+      rsp[t][p].valid := true;
+      if retry[p] | (req[p].we & any_retry) then
+        assert !req[p].unlock "write-unlock retried";
+        rsp[t][p].code := RSP_RETRY;
+        undefine rsp[t][p].rdata;
+      else
+        rsp[t][p].code := RSP_OK;
+        if req[p].we then
+          undefine rsp[t][p].rdata;
+        else
+          rsp[t][p].rdata := mem[req[p].row];
+          served[t][p] := mem[req[p].row];
+          assert serve_count[t][p] < 2 "load served twice";
+          serve_count[t][p] := serve_count[t][p] + 1;
+        end;
+      end;
+    end;
+  end;
+
+  -- reads see memory before the writes of the cycle
+  for p : port_t do
+    if req[p].valid & req[p].we & !any_retry then
+      if req[p].unlock then
+        assert lock_owner = t "write-unlock from a thread that holds no lock";
+        mem[req[p].row] := req[p].wdata;
+        lock_owner := NO_THREAD;
+        for u : tid_t do
+          blocked_in_hold[u] := false;
+          if waiter[u] then
+            waiter[u] := false;
+            send_wake(u);
+          end;
+        end;
+      else
+        assert store_count[t] = 0 "store performed twice";
+        store_count[t] := store_count[t] + 1;
+        mem[req[p].row] := req[p].wdata;
+      end;
+    end;
+  end;
+
+  if req[0].valid & req[0].lock & rsp[t][0].code = RSP_OK then
+    assert lock_owner = NO_THREAD "second lock owner";
+    lock_owner := t;
+  end;
+end;
+
+-- core side
+
+function held(t : tid_t) : boolean;
+begin
+  if !HOLD_RULE | t = RESERVED then
+    return false;
+  end;
+  if HOLD_EXEMPTS_REPLAY & core[t].woken then
+    return false;
+  end;
+  return exists u : tid_t do
+    u != t & (core[u].woken | (HOLD_SEES_EARLY_WAKE & core[u].st = TS_WAIT & core[u].wake_rec))
+  end;
+end;
+
+procedure clear_entry(t : tid_t);
+begin
+  for p : port_t do
+    core[t].done[p] := false;
+    undefine core[t].kept[p];
+    served[t][p] := 0;
+    serve_count[t][p] := 0;
+  end;
+  store_count[t] := 0;
+end;
+
+procedure next_packet(t : tid_t);
+begin
+  alias c : core[t] do
+    clear_entry(t);
+    c.replay := false;
+    undefine c.row1;
+    if c.pc = 2 then
+      c.pc := 0;
+      c.iter := c.iter + 1;
+      if c.iter = ITERATIONS then
+        c.st := TS_DONE;
+      else
+        c.st := TS_READY;
+      end;
+    else
+      c.pc := c.pc + 1;
+      c.st := TS_READY;
+    end;
+  end;
+end;
+
+ruleset t : tid_t; row : row_t; random0 : boolean; random1 : boolean do
+  rule "issue packet"
+    core[t].st = TS_READY
+    & (core[t].pc != 0 | !held(t))
+    & (RANDOM_RETRY | (!random0 & !random1))
+    & ((core[t].pc = 1 & !core[t].replay) | row = 0)
+  ==>
+  var
+    req : array [port_t] of req_t;
+    random : array [port_t] of boolean;
+  begin
+    alias c : core[t] do
+      if c.pc = 1 & !c.replay then
+        c.row1 := row;
+      end;
+      for p : port_t do
+        req[p] := packet_req(t, p);
+        c.sent[p] := req[p].valid;
+      end;
+      assert req[0].valid | req[1].valid "replay with nothing to send";
+      random[0] := random0;
+      random[1] := random1;
+      c.woken := false;
+      c.wake_rec := false;
+      c.replay := true;
+      c.st := TS_WAIT;
+      memory_cycle(t, req, random);
+    end;
+  end;
+end;
+
+ruleset t : tid_t do
+  rule "write pass"
+    core[t].st = TS_MID
+  ==>
+  var
+    req : array [port_t] of req_t;
+    random : array [port_t] of boolean;
+  begin
+    alias c : core[t] do
+      assert lock_owner = t "write pass without the lock";
+      req[0].valid := true;
+      req[0].we := true;
+      req[0].lock := false;
+      req[0].unlock := true;
+      req[0].row := 0;
+      req[0].wdata := c.mdata + 1;
+      undefine req[1];
+      req[1].valid := false;
+      random[0] := false;
+      random[1] := false;
+      undefine c.mdata;
+      c.st := TS_UNLOCK;
+      memory_cycle(t, req, random);
+    end;
+  end;
+
+  rule "write pass response"
+    core[t].st = TS_UNLOCK & rsp[t][0].valid
+  ==>
+  begin
+    assert rsp[t][0].code = RSP_OK "write-unlock answered retry";
+    assert !rsp[t][1].valid "response on an idle port";
+    undefine rsp[t][0];
+    rsp[t][0].valid := false;
+    memops := memops + 1;
+    next_packet(t);
+  end;
+
+  rule "W decision"
+    core[t].st = TS_WAIT
+  ==>
+  var
+    retried : boolean;
+  begin
+    alias c : core[t] do
+      retried := false;
+      for p : port_t do
+        assert rsp[t][p].valid = c.sent[p] "response does not match a request";
+        if c.sent[p] & rsp[t][p].code = RSP_RETRY then
+          retried := true;
+        end;
+      end;
+
+      if retried then
+        assert store_count[t] = 0 "store performed by a parking packet";
+        for p : port_t do
+          if c.sent[p] & rsp[t][p].code = RSP_OK then
+            c.done[p] := true;
+            c.kept[p] := rsp[t][p].rdata;
+          end;
+        end;
+        if c.wake_rec then
+          c.st := TS_READY;
+          c.woken := true;
+        else
+          c.st := TS_PARKED;
+        end;
+      elsif c.pc = 0 then
+        c.mdata := rsp[t][0].rdata;
+        assert served[t][0] = c.mdata "memop read data";
+        c.st := TS_MID;
+      else
+        for p : port_t do
+          if c.done[p] then
+            assert served[t][p] = c.kept[p] "load data from the replay entry";
+          elsif !(c.pc = 2 & p = 1) then
+            assert served[t][p] = rsp[t][p].rdata "load data";
+          end;
+          if !(c.pc = 2 & p = 1) then
+            assert serve_count[t][p] = 1 "load not served exactly once";
+          end;
+        end;
+        if c.pc = 2 then
+          assert store_count[t] = 1 "store not performed exactly once";
+        end;
+        next_packet(t);
+      end;
+
+      for p : port_t do
+        undefine rsp[t][p];
+        rsp[t][p].valid := false;
+      end;
+      c.wake_rec := false;
+      for p : port_t do
+        undefine c.sent[p];
+      end;
+    end;
+  end;
+
+  rule "memory wake"
+    wake_out[t]
+  ==>
+  begin
+    wake_out[t] := false;
+    deliver_wake(t);
+  end;
+
+  rule "spurious wake"
+    SPURIOUS_WAKE & !wake_out[t] & core[t].st != TS_DONE
+  ==>
+  begin
+    wake_out[t] := true;
+  end;
+end;
+
+rule "finished"
+  forall t : tid_t do core[t].st = TS_DONE end
+==>
+begin
+end;
+
+startstate "reset"
+begin
+  for t : tid_t do
+    undefine core[t];
+    core[t].st := TS_READY;
+    core[t].pc := 0;
+    core[t].iter := 0;
+    core[t].replay := false;
+    core[t].woken := false;
+    core[t].wake_rec := false;
+    for p : port_t do
+      core[t].done[p] := false;
+      undefine rsp[t][p];
+      rsp[t][p].valid := false;
+      served[t][p] := 0;
+      serve_count[t][p] := 0;
+    end;
+    waiter[t] := false;
+    wake_out[t] := false;
+    store_count[t] := 0;
+    streak[t] := 0;
+    blocked_in_hold[t] := false;
+  end;
+  mem[0] := 0;
+  mem[1] := 0;
+  lock_owner := NO_THREAD;
+  memops := 0;
+end;
+
+-- properties
+
+function unlocks_in_flight() : word_t;
+var
+  count : word_t;
+begin
+  count := 0;
+  for t : tid_t do
+    if core[t].st = TS_UNLOCK then
+      count := count + 1;
+    end;
+  end;
+  return count;
+end;
+
+invariant "lock owner is between its passes"
+  lock_owner != NO_THREAD ->
+    (core[lock_owner].st = TS_MID
+     | (core[lock_owner].st = TS_WAIT & core[lock_owner].pc = 0));
+
+invariant "memop pass holds the lock"
+  forall t : tid_t do core[t].st = TS_MID -> lock_owner = t end;
+
+invariant "memop count"
+  mem[0] = memops + unlocks_in_flight();
+
+invariant "no response outside a wait"
+  forall t : tid_t do
+    forall p : port_t do
+      rsp[t][p].valid -> (core[t].st = TS_WAIT | core[t].st = TS_UNLOCK)
+    end
+  end;
+
+invariant "no lost wake"
+  SPURIOUS_WAKE
+  | forall t : tid_t do
+      core[t].st = TS_PARKED ->
+        (wake_out[t] | (waiter[t] & lock_owner != NO_THREAD & lock_owner != t))
+    end;
+
+invariant "lock starvation bound"
+  forall t : tid_t do streak[t] <= STREAK_BOUND end;
+
+liveness "every thread can finish"
+  forall t : tid_t do core[t].st = TS_DONE end;

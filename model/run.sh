@@ -1,0 +1,111 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=${BUILD:-$root/build}/model
+mkdir -p "$build"
+
+for tool in rumur cc; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "model: $tool is not installed (apt package rumur)" >&2
+    exit 1
+  fi
+done
+
+# name, model, expected result ("pass" or the text of the expected failure), constants
+runs=(
+  "protocol|protocol|pass|"
+  "protocol_reserved|protocol|pass|RESERVED : 1;"
+  "protocol_spurious|protocol|pass|SPURIOUS_WAKE : true;"
+  "protocol_no_hold|protocol|lock starvation bound|HOLD_RULE : false;"
+  "protocol_bound_0|protocol|lock starvation bound|STREAK_BOUND : 0;"
+  "protocol_hold_late|protocol|lock starvation bound|HOLD_SEES_EARLY_WAKE : false;"
+  "protocol_unlock_wake_late|protocol|lock starvation bound|UNLOCK_WAKE_PROMPT : false;"
+  "protocol_hold_on_replay|protocol|deadlock|HOLD_EXEMPTS_REPLAY : false;"
+  "protocol_no_conflict_wake|protocol|no lost wake|CONFLICT_WAKE : false;"
+  "replay|replay|pass|"
+  "replay_no_lock|replay|pass|LOCK_THREAD : false;"
+  "replay_spurious|replay|pass|SPURIOUS_WAKE : true;"
+  "replay_wake_any_request|replay|no lost wake|WAKE_CLEARED_BY_ANY_REQUEST : true;"
+  "replay_entry_kept|replay|replay entry feeds another packet|ENTRY_KEPT_ON_EXCEPTION : true;"
+  "replay_retry_beats_error|replay|packet with an ERROR parks|RETRY_BEATS_ERROR : true;"
+  "replay_retry_beats_error_hang|replay|no lost wake|RETRY_BEATS_ERROR : true;CHECK_ERROR_PRIORITY : false;"
+  "replay_entry_any_packet|replay|replay entry cleared before use|ENTRY_USED_BY_ANY_PACKET : true;"
+  "replay_no_store_rule|replay|store performed by a removed packet|NO_STORE_RULE : true;"
+)
+
+check() {
+  local name=$1 model=$2 constants=$3
+  local source="$build/$name.m"
+  cp "$root/model/$model.m" "$source"
+
+  # constants are replaced in place so that line numbers in traces still match
+  local setting key
+  IFS=';' read -ra settings <<<"$constants"
+  for setting in "${settings[@]}"; do
+    setting=${setting# }
+    [[ -z $setting ]] && continue
+    key=${setting%% :*}
+    sed -i "s/^  $key : .*;/  $setting;/" "$source"
+    if ! grep -q "^  $setting;" "$source"; then
+      echo "model: $name sets unknown constant $key" >"$build/$name.log"
+      return
+    fi
+  done
+
+  local start=$SECONDS
+  {
+    rumur --deadlock-detection stuck --output "$build/$name.c" "$source" &&
+      cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread &&
+      "$build/$name"
+  } >"$build/$name.log" 2>&1
+  echo "$((SECONDS - start))" >"$build/$name.time"
+}
+
+jobs_max=${MODEL_JOBS:-4}
+for entry in "${runs[@]}"; do
+  IFS='|' read -r name model expect constants <<<"$entry"
+  rm -f "$build/$name.log" "$build/$name.time"
+  check "$name" "$model" "$constants" &
+  while (($(jobs -rp | wc -l) >= jobs_max)); do
+    wait -n
+  done
+done
+wait
+
+failures=0
+printf '%-34s %-10s %8s %6s  %s\n' run result states time detail
+for entry in "${runs[@]}"; do
+  IFS='|' read -r name model expect constants <<<"$entry"
+  log="$build/$name.log"
+  states=$(sed -n 's/^[[:space:]]*\([0-9]*\) states,.*/\1/p' "$log" | tail -1)
+  time=$(cat "$build/$name.time" 2>/dev/null || echo "?")
+  found=$(grep -m1 -A2 'error trace for the error' "$log" | tail -1 | sed 's/^[[:space:]]*//')
+
+  if [[ $expect == pass ]]; then
+    if grep -q 'No error found' "$log"; then
+      result=PASS
+      detail="no error"
+    else
+      result=FAIL
+      detail=${found:-$(tail -1 "$log")}
+    fi
+  else
+    if grep -q 'error(s) found' "$log" && [[ $found == *"$expect"* ]]; then
+      result=PASS
+      detail="caught: $expect"
+    else
+      result=FAIL
+      detail="expected \"$expect\", got: ${found:-no error}"
+    fi
+  fi
+
+  [[ $result == FAIL ]] && failures=$((failures + 1))
+  printf '%-34s %-10s %8s %5ss  %s\n' "$name" "$result" "${states:-?}" "$time" "$detail"
+done
+
+if ((failures)); then
+  echo "model: $failures of ${#runs[@]} runs failed, logs in $build"
+  exit 1
+fi
+echo "model: all ${#runs[@]} runs passed"
