@@ -215,11 +215,21 @@ Wake
 ~~~~
 
 ``dmem_wake_i[t]`` is a one-cycle pulse that tells thread t that a retried
-access of its own can now be served. A wake follows the request that it
-answers: it may come in the cycle after the request, with the RETRY response,
-or any number of cycles later. A spurious wake may come at any time and only
-costs a replay. The core counts a wake from the cycle in which its packet's
-requests leave in E2.
+access of its own can now be served. Every RETRY answer is followed by a wake
+of its thread, and a wake follows the request that it answers:
+
+* a retry on a bank locked by another thread is woken in the cycle after the
+  owner's write-unlock request,
+* an L2 miss is woken when its line has been filled,
+* any other retry (a bank conflict, a write held back by a RETRY on the other
+  port, a random retry) is woken at any time from the cycle after the request,
+  so possibly before the RETRY response arrives.
+
+A write held back only by an ERROR on the other port owes no wake, because its
+packet takes an exception. A spurious wake may come at any time and only costs
+a replay. The core counts a wake from the cycle in which its packet's requests
+leave in E2, up to and including the cycle of the packet's W stage, and while
+the thread is parked.
 
 Order between threads
 ~~~~~~~~~~~~~~~~~~~~~

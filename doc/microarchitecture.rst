@@ -214,9 +214,38 @@ nothing, its thread's younger packets are removed, fetch is redirected to the
 packet's address, and the thread is PARKED until its wake. Each ``eel_du``
 keeps one replay entry per thread, a done bit and 64 bits of load data. When a
 packet parks, a load of it that was answered OK sets the done bit and keeps
-its data. The replay does not send that load again and returns the kept data
-in W. The entry is cleared when the packet commits, takes an exception, or is
-abandoned by a halt or an interrupt (``abandon_o``).
+its data. Only the replay uses the entry: the thread's first packet to reach E2
+after the park is the replay, it takes the done bit there (so a younger load
+behind it sends its own request), sends no request for that load, and returns
+the kept data in W. The entry is cleared when the packet commits, takes an
+exception, or is abandoned by a halt or an interrupt (``abandon_o``).
+
+Memops
+------
+
+A memop packet has one access. Its first pass issues only in the thread's own
+turn and sends a lock-read in E2. Exactly four cycles later, in the thread's
+next own turn, ``eel_sched`` inserts the write micro-op (``mwr``), which takes
+the loaded data from the W bypass, computes the new value in E1 and sends the
+write-unlock in E2, so the lock is held from one E2 to the next. The write
+micro-op is removed with the younger packets if the first pass is retried.
+
+To bound starvation, a new memop first pass is held while another thread has
+been woken and has not re-issued its parked packet. The hold rests on these
+rules, each found necessary by the protocol model (``doc/models.rst``):
+
+* A thread counts as woken from the cycle its wake is recorded, also while its
+  packet is still between E2 and W, until it re-issues or commits.
+* A woken thread may always re-issue its own parked memop, even while another
+  thread is woken, or two woken memop threads deadlock.
+* A thread issues no memop first pass in its first own turn after its own
+  write pass, so the unlock wake, which the memory sends in the cycle after the
+  write-unlock request, reaches the hold first.
+* The reserved thread is exempt from the hold, so its memops can starve other
+  threads that use the same bank.
+
+With these rules a non-reserved thread meets the lock of another thread's new
+first pass at most once before one of its attempts finds the bank free.
 
 Micro-op fields
 ---------------
