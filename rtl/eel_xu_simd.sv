@@ -1,0 +1,227 @@
+module eel_xu_simd
+  import eel_pkg::*;
+(
+    input  logic [ 5:0] op_i,
+    input  logic [ 2:0] aux_i,
+    input  logic [63:0] a_i,
+    input  logic [63:0] b_i,
+    output logic [63:0] result_o,
+    output logic [ 7:0] pred_o,
+    output logic        sat_o
+);
+
+  localparam int unsigned Bytes = 8;
+  localparam int unsigned SliceW = 9;
+  localparam int unsigned WideW = Bytes * SliceW;
+
+  xu_op_e       op;
+  logic   [1:0] lane_size;
+  logic         sat_en;
+
+  assign op = xu_op_e'(op_i);
+  assign lane_size = aux_i[1:0];
+  assign sat_en = aux_i[2];
+
+  // lane boundaries per byte
+  logic [Bytes-1:0] lane_top;
+
+  always_comb begin
+    for (int j = 0; j < Bytes; j++) begin
+      unique case (lane_size)
+        2'd0:    lane_top[j] = 1'b1;
+        2'd1:    lane_top[j] = (j % 2 == 1);
+        2'd2:    lane_top[j] = (j % 4 == 3);
+        default: lane_top[j] = (j == 7);
+      endcase
+    end
+  end
+
+  // segmented adder
+  // A separator bit sits above every byte. At a lane top it is 0/0 for add,
+  // which kills the carry, or 1/1 for subtract, which injects the carry-in of
+  // the next lane. Inside a lane it is 1/0 and propagates.
+  logic             subtract;
+  logic [     63:0] b_inv;
+  logic [WideW-1:0] wide_a;
+  logic [WideW-1:0] wide_b;
+  logic [WideW-1:0] wide_sum;
+  logic [     63:0] sum;
+  logic [Bytes-1:0] carry_out;
+
+  assign subtract = (op != XU_VADD);
+  assign b_inv = subtract ? ~b_i : b_i;
+
+  always_comb begin
+    for (int j = 0; j < Bytes; j++) begin
+      wide_a[j*SliceW+:SliceW] = {~lane_top[j] | subtract, a_i[j*8+:8]};
+      wide_b[j*SliceW+:SliceW] = {lane_top[j] & subtract, b_inv[j*8+:8]};
+    end
+  end
+
+  assign wide_sum = wide_a + wide_b + {{(WideW - 1) {1'b0}}, subtract};
+
+  always_comb begin
+    for (int j = 0; j < Bytes; j++) begin
+      sum[j*8+:8]  = wide_sum[j*SliceW+:8];
+      carry_out[j] = wide_sum[j*SliceW+8];
+    end
+  end
+
+  // per-lane flags at the top byte
+  logic [Bytes-1:0] byte_eq;
+  logic [Bytes-1:0] top_ovf;
+  logic [Bytes-1:0] top_ltu;
+  logic [Bytes-1:0] top_lts;
+  logic [Bytes-1:0] top_eq;
+
+  always_comb begin
+    for (int j = 0; j < Bytes; j++) begin
+      byte_eq[j] = (a_i[j*8+:8] == b_i[j*8+:8]);
+      top_ovf[j] = (a_i[j*8+7] == b_inv[j*8+7]) & (sum[j*8+7] != a_i[j*8+7]);
+      top_ltu[j] = ~carry_out[j];
+      top_lts[j] = (a_i[j*8+7] ^ b_i[j*8+7]) ? a_i[j*8+7] : top_ltu[j];
+    end
+    top_eq = byte_eq;
+    unique case (lane_size)
+      2'd0: ;
+      2'd1: for (int j = 0; j < Bytes; j += 2) top_eq[j+1] = &byte_eq[j+:2];
+      2'd2: for (int j = 0; j < Bytes; j += 4) top_eq[j+3] = &byte_eq[j+:4];
+      default: top_eq[7] = &byte_eq;
+    endcase
+  end
+
+  // broadcast to every byte of the lane
+  logic [Bytes-1:0] lane_ovf;
+  logic [Bytes-1:0] lane_ltu;
+  logic [Bytes-1:0] lane_lts;
+  logic [Bytes-1:0] lane_eq;
+  logic [Bytes-1:0] lane_neg;
+
+  always_comb begin
+    for (int j = 0; j < Bytes; j++) begin
+      int top;
+      unique case (lane_size)
+        2'd0:    top = j;
+        2'd1:    top = j | 1;
+        2'd2:    top = j | 3;
+        default: top = 7;
+      endcase
+      lane_ovf[j] = top_ovf[top];
+      lane_ltu[j] = top_ltu[top];
+      lane_lts[j] = top_lts[top];
+      lane_eq[j]  = top_eq[top];
+      lane_neg[j] = a_i[top*8+7];
+    end
+  end
+
+  // saturated add and subtract
+  logic [63:0] addsub;
+  logic        addsub_sat;
+
+  always_comb begin
+    for (int j = 0; j < Bytes; j++) begin
+      if (sat_en && lane_ovf[j]) begin
+        if (lane_top[j]) addsub[j*8+:8] = lane_neg[j] ? 8'h80 : 8'h7F;
+        else addsub[j*8+:8] = lane_neg[j] ? 8'h00 : 8'hFF;
+      end else begin
+        addsub[j*8+:8] = sum[j*8+:8];
+      end
+    end
+    addsub_sat = sat_en & |(top_ovf & lane_top);
+  end
+
+  // lane shifts
+  logic [63:0] shift_b;
+  logic [63:0] shift_h;
+  logic [63:0] shift_w;
+  logic [63:0] shift_d;
+  logic        arith;
+
+  assign arith = (op == XU_VASR);
+
+  always_comb begin
+    for (int j = 0; j < 8; j++) begin
+      if (op == XU_VASL) shift_b[j*8+:8] = a_i[j*8+:8] << b_i[2:0];
+      else shift_b[j*8+:8] = 8'($signed({arith & a_i[j*8+7], a_i[j*8+:8]}) >>> b_i[2:0]);
+    end
+    for (int j = 0; j < 4; j++) begin
+      if (op == XU_VASL) shift_h[j*16+:16] = a_i[j*16+:16] << b_i[3:0];
+      else shift_h[j*16+:16] = 16'($signed({arith & a_i[j*16+15], a_i[j*16+:16]}) >>> b_i[3:0]);
+    end
+    for (int j = 0; j < 2; j++) begin
+      if (op == XU_VASL) shift_w[j*32+:32] = a_i[j*32+:32] << b_i[4:0];
+      else shift_w[j*32+:32] = 32'($signed({arith & a_i[j*32+31], a_i[j*32+:32]}) >>> b_i[4:0]);
+    end
+    if (op == XU_VASL) shift_d = a_i << b_i[5:0];
+    else shift_d = 64'($signed({arith & a_i[63], a_i}) >>> b_i[5:0]);
+  end
+
+  logic [63:0] shifted;
+
+  always_comb begin
+    unique case (lane_size)
+      2'd0:    shifted = shift_b;
+      2'd1:    shifted = shift_h;
+      2'd2:    shifted = shift_w;
+      default: shifted = shift_d;
+    endcase
+  end
+
+  // path metric sums, compared and selected in E2
+  logic [15:0] path_lo;
+  logic [15:0] path_hi;
+  logic [15:0] branch;
+  logic [3:0][16:0] acs_wide;
+  logic [3:0][15:0] acs_sum;
+  logic [3:0] acs_ovf;
+
+  assign path_lo = a_i[15:0];
+  assign path_hi = a_i[31:16];
+  assign branch  = b_i[15:0];
+
+  always_comb begin
+    acs_wide[0] = {path_lo[15], path_lo} + {branch[15], branch};
+    acs_wide[1] = {path_hi[15], path_hi} - {branch[15], branch};
+    acs_wide[2] = {path_lo[15], path_lo} - {branch[15], branch};
+    acs_wide[3] = {path_hi[15], path_hi} + {branch[15], branch};
+    for (int k = 0; k < 4; k++) begin
+      acs_ovf[k] = acs_wide[k][16] != acs_wide[k][15];
+      if (sat_en && acs_ovf[k]) acs_sum[k] = acs_wide[k][16] ? 16'h8000 : 16'h7FFF;
+      else acs_sum[k] = acs_wide[k][15:0];
+    end
+  end
+
+  // result select
+  always_comb begin
+    result_o = 64'd0;
+    pred_o = 8'd0;
+    sat_o = 1'b0;
+    unique case (op)
+      XU_VADD, XU_VSUB: begin
+        result_o = addsub;
+        sat_o = addsub_sat;
+      end
+      XU_VMAX:
+      for (int j = 0; j < Bytes; j++) result_o[j*8+:8] = lane_lts[j] ? b_i[j*8+:8] : a_i[j*8+:8];
+      XU_VMIN:
+      for (int j = 0; j < Bytes; j++) result_o[j*8+:8] = lane_lts[j] ? a_i[j*8+:8] : b_i[j*8+:8];
+      XU_VMAXU:
+      for (int j = 0; j < Bytes; j++) result_o[j*8+:8] = lane_ltu[j] ? b_i[j*8+:8] : a_i[j*8+:8];
+      XU_VMINU:
+      for (int j = 0; j < Bytes; j++) result_o[j*8+:8] = lane_ltu[j] ? a_i[j*8+:8] : b_i[j*8+:8];
+      XU_VCMPEQ: pred_o = lane_eq;
+      XU_VCMPGT: pred_o = ~lane_lts & ~lane_eq;
+      XU_VCMPGTU: pred_o = ~lane_ltu & ~lane_eq;
+      XU_VASL, XU_VASR, XU_VLSR: result_o = shifted;
+      XU_AND64: result_o = a_i & b_i;
+      XU_OR64: result_o = a_i | b_i;
+      XU_XOR64: result_o = a_i ^ b_i;
+      XU_VACS: begin
+        result_o = acs_sum;
+        sat_o = sat_en & |acs_ovf;
+      end
+      default: ;
+    endcase
+  end
+
+endmodule
