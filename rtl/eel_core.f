@@ -1,6 +1,7 @@
 +incdir+.
 eel_pkg.sv
 // fetch
+eel_decode_slot.sv
 eel_decode.sv
 eel_fetch_thread.sv
 eel_fetch.sv

@@ -1,0 +1,45 @@
+ROOT := $(abspath ../../..)
+BUILD ?= $(ROOT)/build/fetch
+VERILATOR ?= verilator
+SEEDS ?= 1 2 3
+
+RTL := $(ROOT)/rtl/eel_pkg.sv $(ROOT)/rtl/eel_decode_slot.sv $(ROOT)/rtl/eel_decode.sv $(ROOT)/rtl/eel_fetch_thread.sv \
+  $(ROOT)/rtl/eel_fetch.sv
+VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -I$(ROOT)/rtl \
+  $(ROOT)/rtl/eel_lint.vlt
+
+.PHONY: all lint run clean
+
+all: lint run
+
+lint:
+	$(VERILATOR) --lint-only -Wall $(ROOT)/rtl/eel_lint.vlt -I$(ROOT)/rtl $(RTL) --top-module eel_fetch
+	$(VERILATOR) --lint-only -Wall $(ROOT)/rtl/eel_lint.vlt -I$(ROOT)/rtl $(RTL) --top-module eel_fetch \
+	  -GNUM_THREADS=2
+
+$(BUILD)/decode/Vtb_decode: tb_decode.sv $(RTL)
+	mkdir -p $(BUILD)/decode
+	$(VERILATOR) $(VFLAGS) $(RTL) tb_decode.sv --top-module tb_decode \
+	  --Mdir $(BUILD)/decode -o Vtb_decode > $(BUILD)/decode.build.log
+
+$(BUILD)/fetch/Vtb_fetch: tb_fetch.sv $(RTL)
+	mkdir -p $(BUILD)/fetch
+	$(VERILATOR) $(VFLAGS) $(RTL) tb_fetch.sv --top-module tb_fetch \
+	  --Mdir $(BUILD)/fetch -o Vtb_fetch > $(BUILD)/fetch.build.log
+
+run: $(BUILD)/decode/Vtb_decode $(BUILD)/fetch/Vtb_fetch
+	$(BUILD)/decode/Vtb_decode > $(BUILD)/decode.log
+	grep '^PASS' $(BUILD)/decode.log
+	@set -e; for s in $(SEEDS); do for r in 0 20 60; do \
+	  $(BUILD)/fetch/Vtb_fetch +test=random +seed=$$s +iretry=$$r > $(BUILD)/fetch.$$s.$$r.log; \
+	  grep '^PASS' $(BUILD)/fetch.$$s.$$r.log; \
+	done; done
+	$(BUILD)/fetch/Vtb_fetch +test=loop > $(BUILD)/fetch.loop.log
+	grep -E '^(loop|PASS)' $(BUILD)/fetch.loop.log
+	$(BUILD)/fetch/Vtb_fetch +test=turns > $(BUILD)/fetch.turns.log
+	grep -E '^(turns|PASS)' $(BUILD)/fetch.turns.log
+	$(BUILD)/fetch/Vtb_fetch +test=rate > $(BUILD)/fetch.rate.log
+	grep -E '^(rate|PASS)' $(BUILD)/fetch.rate.log
+
+clean:
+	rm -rf $(BUILD)

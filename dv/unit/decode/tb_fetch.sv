@@ -1,0 +1,509 @@
+module tb_fetch;
+  import eel_pkg::*;
+
+  localparam int unsigned MemWords = 8192;
+  localparam logic [31:0] ErrBase = 32'h0000_8000;
+  localparam int unsigned NumThreads = 4;
+
+  logic                        clk;
+  logic                        rst_n;
+  imem_req_t                   imem_req;
+  imem_rsp_t                   imem_rsp;
+  redirect_t                   redirect;
+  loop_upd_t                   loop_upd;
+  logic       [MaxThreads-1:0] fetch_en;
+  sched_cfg_t                  sched_cfg;
+  logic                        pop_valid;
+  tid_t                        pop_tid;
+  logic       [MaxThreads-1:0] head_valid;
+  pkt_t       [MaxThreads-1:0] head_pkt;
+
+  eel_fetch #(
+      .NUM_THREADS(NumThreads)
+  ) u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .imem_req_o(imem_req),
+      .imem_rsp_i(imem_rsp),
+      .redirect_i(redirect),
+      .loop_upd_i(loop_upd),
+      .fetch_en_i(fetch_en),
+      .sched_cfg_i(sched_cfg),
+      .pop_valid_i(pop_valid),
+      .pop_tid_i(pop_tid),
+      .head_valid_o(head_valid),
+      .head_pkt_o(head_pkt)
+  );
+
+  always #5 clk = ~clk;
+
+  logic      [31:0] mem           [  MemWords];
+  logic      [31:0] starts        [         $];
+  int               retry_pct;
+  int               errors = 0;
+  int               popped = 0;
+  int               n_back = 0;
+  int               n_ferr = 0;
+  int               n_bad = 0;
+  int               n_upd = 0;
+  int               n_held = 0;
+  int               n_ignored = 0;
+  int               cycle = 0;
+  string            test;
+
+  // instruction memory, answers two cycles after each request
+  imem_req_t        req_d1;
+  imem_req_t        req_d2;
+  logic             retry_d2;
+  int               line_reqs     [MaxThreads] [logic [31:0]];
+
+  always_ff @(posedge clk) begin
+    req_d1   <= rst_n ? imem_req : '0;
+    req_d2   <= req_d1;
+    retry_d2 <= $urandom_range(99) < retry_pct;
+    if (imem_req.valid && rst_n) line_reqs[imem_req.tid][imem_req.addr]++;
+  end
+
+  always_comb begin
+    imem_rsp = '0;
+    if (req_d2.valid) begin
+      imem_rsp.valid = 1'b1;
+      if (req_d2.addr >= ErrBase) begin
+        imem_rsp.code = RSP_ERROR;
+      end else if (retry_d2) begin
+        imem_rsp.code = RSP_RETRY;
+      end else begin
+        imem_rsp.code = RSP_OK;
+        for (int i = 0; i < 4; i++) imem_rsp.data[32*i+:32] = mem[req_d2.addr[31:2]+i];
+      end
+    end
+  end
+
+  // reference walk of each thread, packet by packet
+  typedef struct {
+    logic [31:0] pc;
+    logic [31:0] seq_pc;
+    logic [31:0] next_pc;
+    logic [1:0]  loop_end;
+    logic [1:0]  loop_back;
+    logic        fetch_err;
+    logic        bad;
+  } exp_t;
+
+  typedef struct {
+    int          due;
+    logic        level;
+    logic [31:0] sa;
+    logic [31:0] lc;
+  } upd_t;
+
+  logic [31:0] w_pc[MaxThreads];
+  logic [31:0] w_sa[MaxThreads][2];
+  logic [31:0] w_lc[MaxThreads][2];
+  upd_t upd_q[MaxThreads][$];
+
+  function automatic logic [31:0] near_start(logic [31:0] pc);
+    int k;
+    k = $urandom_range(starts.size() - 1);
+    for (int i = 0; i < starts.size(); i++) begin
+      if (starts[i] >= pc) begin
+        k = i - int'($urandom_range(6));
+        if (k < 0) k = 0;
+        break;
+      end
+    end
+    return starts[k];
+  endfunction
+
+  function automatic exp_t walk(int t);
+    exp_t e;
+    int n;
+    logic [31:0] w;
+    logic [31:0] last;
+    logic dup;
+    logic back0;
+    logic back1;
+    logic found;
+    e.pc = w_pc[t];
+    e.fetch_err = 1'b0;
+    e.bad = 1'b0;
+    n = 4;
+    last = '0;
+    for (int i = 0; i < 4; i++) begin
+      if (e.pc + 32'(4 * i) >= ErrBase) begin
+        e.fetch_err = 1'b1;
+        last = '0;
+        n = i + 1;
+        break;
+      end
+      last = mem[(e.pc>>2)+i];
+      if (last[31:30] == 2'b11) e.bad = 1'b1;
+      if (last[31:30] == 2'b10 || last[31:30] == 2'b00) begin
+        n = i + 1;
+        break;
+      end
+    end
+    if (!e.fetch_err && n == 4 && last[31:30] == 2'b01) e.bad = 1'b1;
+    if (e.fetch_err) e.bad = 1'b0;
+    dup = !e.fetch_err && last[31:30] == 2'b00;
+    e.loop_end = e.fetch_err ? 2'b00 : dup ? last[15:14] : last[29:28];
+    e.seq_pc = e.pc + 32'(4 * n);
+
+    // loop rules
+    back0 = e.loop_end[0] && w_lc[t][0] > 1;
+    back1 = 1'b0;
+    if (e.loop_end[0]) w_lc[t][0] = back0 ? w_lc[t][0] - 1 : 0;
+    if (!back0 && e.loop_end[1]) begin
+      back1 = w_lc[t][1] > 1;
+      w_lc[t][1] = back1 ? w_lc[t][1] - 1 : 0;
+    end
+    e.loop_back = {back1, back0};
+    e.next_pc = back0 ? w_sa[t][0] : back1 ? w_sa[t][1] : e.seq_pc;
+
+    // loop register writers
+    found = 1'b0;
+    for (int i = 0; i < n && !e.fetch_err && !found; i++) begin
+      w = mem[(e.pc>>2)+i];
+      if (w[31:30] != 2'b00 && w[27:26] == 2'b10) begin
+        found = 1'b1;
+        if (w[25:22] == 4'd5) begin
+          w_sa[t][w[21]] = e.pc + {{20{w[19]}}, w[19:10], 2'b00};
+          if (!w[20]) begin
+            w_lc[t][w[21]] = {22'd0, w[9:0]};
+          end else begin
+            w_lc[t][w[21]] = $urandom_range(6);
+            upd_q[t].push_back('{cycle + 3 + $urandom_range(3), w[21], w_sa[t][w[21]],
+                               w_lc[t][w[21]]});
+          end
+        end else if (w[25:22] == 4'd9 && w[21:19] == 3'd0) begin
+          if (w[17]) w_lc[t][w[18]] = $urandom_range(6);
+          else w_sa[t][w[18]] = near_start(e.pc);
+          upd_q[t].push_back('{cycle + 3 + $urandom_range(3), w[18], w_sa[t][w[18]], w_lc[t][w[18]]
+                             });
+        end
+      end
+    end
+    w_pc[t] = {e.next_pc[31:2], 2'b00};
+    return e;
+  endfunction
+
+  // program image
+  function automatic logic [29:0] body();
+    logic [29:0] b;
+    b = 30'($urandom());
+    if (b[27:26] == 2'b10) b[27:26] = 2'b11;
+    return b;
+  endfunction
+
+  task automatic gen_image();
+    int a;
+    int n;
+    int r;
+    starts.delete();
+    while (a < MemWords - 8) begin
+      starts.push_back(32'(4 * a));
+      r = $urandom_range(99);
+      if (r < 4) begin
+        mem[a] = {
+          2'b10,
+          2'b00,
+          2'b10,
+          4'd5,
+          1'($urandom),
+          1'b0,
+          10'(-$urandom_range(24)),
+          10'($urandom_range(5))
+        };
+        a += 1;
+      end else if (r < 6) begin
+        mem[a] = {
+          2'b10,
+          2'b00,
+          2'b10,
+          4'd5,
+          1'($urandom),
+          1'b1,
+          10'(-$urandom_range(24)),
+          10'($urandom_range(31))
+        };
+        a += 1;
+      end else if (r < 9) begin
+        mem[a]   = {2'b01, body()};
+        mem[a+1] = {2'b10, 2'b00, 2'b10, 4'd9, 3'd0, 2'($urandom), 17'($urandom)};
+        a += 2;
+      end else if (r < 11) begin
+        n = $urandom_range(1, 4);
+        for (int i = 0; i < n; i++) mem[a+i] = {(i == n - 1) ? 2'b10 : 2'b01, body()};
+        mem[a+$urandom_range(n-1)][31:30] = 2'b11;
+        a += n;
+      end else if (r < 13) begin
+        for (int i = 0; i < 4; i++) mem[a+i] = {2'b01, body()};
+        a += 4;
+      end else begin
+        n = $urandom_range(1, 4);
+        for (int i = 0; i < n; i++) mem[a+i] = {2'b01, body()};
+        r = $urandom_range(99);
+        if ($urandom_range(2) == 0) begin
+          mem[a+n-1][31:30] = 2'b00;
+          mem[a+n-1][15:14] = (r < 10) ? 2'b01 : (r < 15) ? 2'b10 : (r < 17) ? 2'b11 : 2'b00;
+        end else begin
+          mem[a+n-1][31:30] = 2'b10;
+          mem[a+n-1][29:28] = (r < 10) ? 2'b01 : (r < 15) ? 2'b10 : (r < 17) ? 2'b11 : 2'b00;
+        end
+        a += n;
+      end
+    end
+    for (int i = a; i < MemWords; i++) mem[i] = {2'b10, 30'd0};
+  endtask
+
+  task automatic do_redirect(int t, logic [31:0] pc, logic [31:0] sa0, logic [31:0] lc0,
+                             logic [31:0] sa1, logic [31:0] lc1);
+    redirect.valid = 1'b1;
+    redirect.tid = tid_t'(t);
+    redirect.pc = pc;
+    redirect.sa0 = sa0;
+    redirect.lc0 = lc0;
+    redirect.sa1 = sa1;
+    redirect.lc1 = lc1;
+    w_pc[t] = pc;
+    w_sa[t][0] = sa0;
+    w_lc[t][0] = lc0;
+    w_sa[t][1] = sa1;
+    w_lc[t][1] = lc1;
+    upd_q[t].delete();
+  endtask
+
+  task automatic check_pop(int t);
+    exp_t e;
+    pkt_t p;
+    p = head_pkt[t];
+    e = walk(t);
+    popped++;
+    if (e.loop_back != 2'b00) n_back++;
+    if (e.fetch_err) n_ferr++;
+    if (e.bad) n_bad++;
+    if (p.pc !== e.pc || p.seq_pc !== e.seq_pc || p.next_pc !== e.next_pc ||
+        p.loop_end !== e.loop_end || p.loop_back !== e.loop_back ||
+        p.fetch_err !== e.fetch_err || (e.bad && !p.illegal)) begin
+      errors++;
+      if (errors < 10) begin
+        $display(
+            "FAIL cycle %0d T%0d pc %h/%h seq %h/%h next %h/%h end %b/%b back %b/%b err %b/%b bad %b ill %b",
+            cycle, t, p.pc, e.pc, p.seq_pc, e.seq_pc, p.next_pc, e.next_pc, p.loop_end, e.loop_end,
+            p.loop_back, e.loop_back, p.fetch_err, e.fetch_err, e.bad, p.illegal);
+      end
+    end
+  endtask
+
+  // one cycle of stimulus: redirects, loop updates and pops
+  task automatic drive(int pop_pct, int redirect_per_mille, logic [MaxThreads-1:0] pop_mask);
+    int t;
+    logic [MaxThreads-1:0] busy;
+    redirect = '0;
+    loop_upd = '0;
+    pop_valid = 1'b0;
+    busy = '0;
+
+    if ($urandom_range(999) < redirect_per_mille) begin
+      t = $urandom_range(NumThreads - 1);
+      do_redirect(t, starts[$urandom_range(starts.size()-1)], starts[$urandom_range(starts.size()-1
+                  )], $urandom_range(4), starts[$urandom_range(starts.size()-1)], $urandom_range(3
+                  ));
+      w_sa[t][0] = near_start(w_pc[t]);
+      redirect.sa0 = w_sa[t][0];
+      busy[t] = 1'b1;
+    end
+
+    for (int i = 0; i < NumThreads; i++) begin
+      if (!busy[i] && upd_q[i].size() != 0 && upd_q[i][0].due <= cycle && !loop_upd.valid) begin
+        loop_upd.valid = 1'b1;
+        n_upd++;
+        loop_upd.tid = tid_t'(i);
+        loop_upd.level = upd_q[i][0].level;
+        loop_upd.sa = upd_q[i][0].sa;
+        loop_upd.lc = upd_q[i][0].lc;
+        void'(upd_q[i].pop_front());
+      end
+    end
+
+    t = $urandom_range(NumThreads - 1);
+    for (int i = 0; i < NumThreads; i++) begin
+      int u;
+      u = (t + i) % NumThreads;
+      if (!pop_valid && pop_mask[u] && head_valid[u] && $urandom_range(99) < pop_pct) begin
+        pop_valid = 1'b1;
+        pop_tid   = tid_t'(u);
+        if (!busy[u]) check_pop(u);
+      end
+    end
+  endtask
+
+  // internal events, counted to show that the random test reaches them
+  for (genvar t = 0; t < NumThreads; t++) begin : g_count
+    always_ff @(posedge clk) begin
+      if (u_dut.g_thread[t].g_on.u_thread.complete && u_dut.g_thread[t].g_on.u_thread.hold)
+        n_held++;
+      if (u_dut.g_thread[t].g_on.u_thread.ign_q != '0) n_ignored++;
+    end
+  end
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+    cycle++;
+  endtask
+
+  initial begin
+    int cycles;
+    int seed;
+    int count;
+    clk = 1'b0;
+    rst_n = 1'b0;
+    redirect = '0;
+    loop_upd = '0;
+    pop_valid = 1'b0;
+    pop_tid = '0;
+    fetch_en = '0;
+    sched_cfg = '0;
+    retry_pct = 0;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("iretry=%d", retry_pct)) retry_pct = 10;
+    void'($urandom(seed));
+    gen_image();
+    for (int t = 0; t < MaxThreads; t++) begin
+      w_pc[t] = '0;
+      w_sa[t] = '{default: '0};
+      w_lc[t] = '{default: '0};
+    end
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    if (test == "random") begin
+      // four threads, random pops, retries, redirects and loop state
+      sched_cfg.resv_en = 1'b1;
+      sched_cfg.resv_tid = 2'd2;
+      fetch_en = 4'b1111;
+      for (int t = 0; t < NumThreads; t++) begin
+        do_redirect(t, starts[t*100], starts[t*100], 3, starts[t*100+1], 2);
+        step();
+      end
+      redirect = '0;
+      for (int c = 0; c < cycles; c++) begin
+        if (c % 5000 == 2500) fetch_en[1] = 1'b0;
+        if (c % 5000 == 3500) fetch_en[1] = 1'b1;
+        drive(40, 8, 4'b1111);
+        step();
+      end
+
+    end else if (test == "loop") begin
+      // loop 0 bodies inside one line and across two lines, served without refetch
+      retry_pct = 0;
+      for (int i = 0; i < MemWords; i++) mem[i] = {2'b10, 2'b00, 2'b00, body() [25:0]};
+      mem[0]   = {2'b01, 2'b00, 2'b00, body() [25:0]};
+      mem[2]   = {2'b10, 2'b01, 2'b00, body() [25:0]};
+      mem[6]   = {2'b01, 2'b00, 2'b00, body() [25:0]};
+      mem[7]   = {2'b01, 2'b00, 2'b00, body() [25:0]};
+      mem[9]   = {2'b10, 2'b01, 2'b00, body() [25:0]};
+      starts   = '{32'h0};
+      fetch_en = 4'b0001;
+      do_redirect(0, 32'h0, 32'h0, 40, 32'h0, 0);
+      step();
+      redirect = '0;
+      for (int c = 0; c < 300; c++) begin
+        drive(100, 0, 4'b0001);
+        step();
+      end
+      count = popped;
+      $display("loop in one line: %0d packets, line 0 requested %0d times", popped,
+               line_reqs[0][32'h0]);
+      if (popped < 80 || line_reqs[0][32'h0] > 1) begin
+        errors++;
+        $display("FAIL one-line loop refetched");
+      end
+
+      line_reqs[0].delete();
+      pop_valid = 1'b0;
+      do_redirect(0, 32'h18, 32'h18, 30, 32'h0, 0);
+      step();
+      redirect = '0;
+      for (int c = 0; c < 300; c++) begin
+        drive(100, 0, 4'b0001);
+        step();
+      end
+      $display("loop over two lines: %0d packets, lines requested %0d and %0d times",
+               popped - count, line_reqs[0][32'h10], line_reqs[0][32'h20]);
+      if (popped - count < 60 || line_reqs[0][32'h10] > 1 || line_reqs[0][32'h20] > 1) begin
+        errors++;
+        $display("FAIL two-line loop refetched");
+      end
+
+    end else if (test == "turns") begin
+      // interleaved turns, every thread in a loop of three lines that is fetched again
+      retry_pct = 0;
+      for (int i = 0; i < MemWords; i++) mem[i] = {2'b10, 2'b00, 2'b00, body() [25:0]};
+      mem[11][29:28] = 2'b01;
+      starts = '{32'h0};
+      fetch_en = 4'b1111;
+      for (int t = 0; t < NumThreads; t++) begin
+        do_redirect(t, 32'h0, 32'h0, 1000, 32'h0, 0);
+        step();
+      end
+      redirect = '0;
+      count = 0;
+      for (int c = 0; c < 2000; c++) begin
+        int t;
+        t = cycle % NumThreads;
+        pop_valid = 1'b0;
+        if (head_valid[t]) begin
+          pop_valid = 1'b1;
+          pop_tid   = tid_t'(t);
+          check_pop(t);
+        end else if (c > 100) begin
+          count++;
+        end
+        step();
+      end
+      $display("turns: %0d packets, %0d turns missed after warm-up", popped, count);
+      if (count != 0) begin
+        errors++;
+        $display("FAIL interleaved turns missed");
+      end
+
+    end else if (test == "rate") begin
+      // one thread popping whenever it can, one-word packets
+      retry_pct = 0;
+      for (int i = 0; i < MemWords; i++) mem[i] = {2'b10, 2'b00, body() [27:0]};
+      starts   = '{32'h0};
+      fetch_en = 4'b0001;
+      do_redirect(0, 32'h0, 32'h0, 0, 32'h0, 0);
+      step();
+      redirect = '0;
+      repeat (20) begin
+        drive(100, 0, 4'b0001);
+        step();
+      end
+      count = popped;
+      for (int c = 0; c < 1000; c++) begin
+        drive(100, 0, 4'b0001);
+        step();
+      end
+      $display("rate: %0d packets in 1000 cycles", popped - count);
+      if (popped - count < 600) begin
+        errors++;
+        $display("FAIL rate below 0.6 packets per cycle");
+      end
+    end
+
+    $display(
+        "events: loop backs %0d, fetch errors %0d, parse faults %0d, loop updates %0d, held %0d thread-cycles, ignoring %0d thread-cycles",
+        n_back, n_ferr, n_bad, n_upd, n_held, n_ignored);
+    if (errors == 0 && popped > 0)
+      $display("PASS fetch test=%s seed=%0d packets=%0d", test, seed, popped);
+    else $display("FAIL fetch test=%s seed=%0d errors=%0d packets=%0d", test, seed, errors, popped);
+    $finish;
+  end
+
+endmodule

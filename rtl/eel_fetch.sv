@@ -1,0 +1,340 @@
+module eel_fetch
+  import eel_pkg::*;
+#(
+    parameter int unsigned NUM_THREADS = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    output imem_req_t imem_req_o,
+    input  imem_rsp_t imem_rsp_i,
+
+    input redirect_t                   redirect_i,
+    input loop_upd_t                   loop_upd_i,
+    input logic       [MaxThreads-1:0] fetch_en_i,
+    input sched_cfg_t                  sched_cfg_i,
+
+    input  logic                  pop_valid_i,
+    input  tid_t                  pop_tid_i,
+    output logic [MaxThreads-1:0] head_valid_o,
+    output pkt_t [MaxThreads-1:0] head_pkt_o
+);
+
+  `include "eel_assert.svh"
+
+  // the scheduling mode does not change fetch
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_mode;
+  assign unused_mode = sched_cfg_i.dynamic;
+  // verilator lint_on UNUSEDSIGNAL
+
+  localparam int unsigned LineSlots = 4;
+  localparam int unsigned SlotW = $clog2(LineSlots);
+
+  typedef struct packed {
+    logic             live;
+    logic             sent;
+    tid_t             tid;
+    logic [SlotW-1:0] slot;
+  } flight_t;
+
+  // first requester at or after the rotating pointer, the reserved thread first
+  function automatic logic [MaxThreads-1:0] pick(input logic [MaxThreads-1:0] want,
+                                                 input tid_t start, input logic resv_en,
+                                                 input tid_t resv_tid);
+    logic [MaxThreads-1:0] grant;
+    tid_t t;
+    grant = '0;
+    if (resv_en && want[resv_tid]) begin
+      grant[resv_tid] = 1'b1;
+    end else begin
+      for (int i = MaxThreads - 1; i >= 0; i--) begin
+        t = start + tid_t'(i);
+        if (want[t]) grant = MaxThreads'(1) << t;
+      end
+    end
+    return grant;
+  endfunction
+
+  function automatic tid_t onehot_tid(input logic [MaxThreads-1:0] oh);
+    tid_t t;
+    t = '0;
+    for (int i = 0; i < MaxThreads; i++) begin
+      if (oh[i]) t = tid_t'(i);
+    end
+    return t;
+  endfunction
+
+  // packet buffers, two per thread
+  logic    [MaxThreads-1:0]                     head_v_q;
+  logic    [MaxThreads-1:0]                     next_v_q;
+  pkt_t    [MaxThreads-1:0]                     head_q;
+  pkt_t    [MaxThreads-1:0]                     next_q;
+
+  // decode stage register
+  logic                                         s2_valid_q;
+  tid_t                                         s2_tid_q;
+  logic    [  NumSlots-1:0][        31:0]       s2_words_q;
+  logic    [           2:0]                     s2_nwords_q;
+  logic                                         s2_bad_parse_q;
+  logic                                         s2_fetch_err_q;
+  logic    [          31:0]                     s2_pc_q;
+  logic    [          31:0]                     s2_seq_pc_q;
+  logic    [          31:0]                     s2_next_pc_q;
+  logic    [           1:0]                     s2_loop_end_q;
+  logic    [           1:0]                     s2_loop_back_q;
+
+  // per-thread front ends
+  logic    [MaxThreads-1:0]                     redirect_hit;
+  logic    [MaxThreads-1:0]                     pop_hit;
+  logic    [MaxThreads-1:0]                     req_want;
+  logic    [MaxThreads-1:0][        31:0]       req_addr;
+  logic    [MaxThreads-1:0][   SlotW-1:0]       req_slot;
+  logic    [MaxThreads-1:0]                     req_grant;
+  logic    [MaxThreads-1:0]                     flush;
+  logic    [MaxThreads-1:0]                     ready;
+  logic    [MaxThreads-1:0]                     take;
+
+  logic    [MaxThreads-1:0][NumSlots-1:0][31:0] t_words;
+  logic    [MaxThreads-1:0][         2:0]       t_nwords;
+  logic    [MaxThreads-1:0]                     t_bad_parse;
+  logic    [MaxThreads-1:0]                     t_fetch_err;
+  logic    [MaxThreads-1:0][        31:0]       t_pc;
+  logic    [MaxThreads-1:0][        31:0]       t_seq_pc;
+  logic    [MaxThreads-1:0][        31:0]       t_next_pc;
+  logic    [MaxThreads-1:0][         1:0]       t_loop_end;
+  logic    [MaxThreads-1:0][         1:0]       t_loop_back;
+
+  flight_t                                      flight1_q;
+  flight_t                                      flight2_q;
+
+  for (genvar t = 0; t < MaxThreads; t++) begin : g_thread
+    assign redirect_hit[t] = redirect_i.valid && redirect_i.tid == tid_t'(t);
+    assign pop_hit[t] = pop_valid_i && pop_tid_i == tid_t'(t);
+
+    if (t < NUM_THREADS) begin : g_on
+      logic       upd_hit;
+      logic       rsp_hit;
+      logic       credit;
+      logic [1:0] used;
+
+      assign upd_hit = loop_upd_i.valid && loop_upd_i.tid == tid_t'(t);
+      assign rsp_hit = imem_rsp_i.valid && flight2_q.live && flight2_q.tid == tid_t'(t);
+      // credit is taken from registers only, so the late pop from eel_sched never reaches the
+      // decode arbiter, at the cost of one cycle before a freed buffer is refilled
+      assign used = 2'(head_v_q[t]) + 2'(next_v_q[t]) + 2'(s2_valid_q && s2_tid_q == tid_t'(t));
+      assign credit = used < 2'd2;
+
+      eel_fetch_thread #(
+          .LINE_SLOTS(LineSlots)
+      ) u_thread (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .redirect_valid_i(redirect_hit[t]),
+          .redirect_pc_i(redirect_i.pc[31:2]),
+          .redirect_sa_i({redirect_i.sa1, redirect_i.sa0}),
+          .redirect_lc_i({redirect_i.lc1, redirect_i.lc0}),
+          .loop_upd_valid_i(upd_hit),
+          .loop_upd_level_i(loop_upd_i.level),
+          .loop_upd_sa_i(loop_upd_i.sa),
+          .loop_upd_lc_i(loop_upd_i.lc),
+          .fetch_en_i(fetch_en_i[t]),
+          .req_want_o(req_want[t]),
+          .req_addr_o(req_addr[t]),
+          .req_slot_o(req_slot[t]),
+          .req_grant_i(req_grant[t]),
+          .rsp_valid_i(rsp_hit),
+          .rsp_slot_i(flight2_q.slot),
+          .rsp_code_i(imem_rsp_i.code),
+          .rsp_data_i(imem_rsp_i.data),
+          .flush_o(flush[t]),
+          .credit_i(credit),
+          .ready_o(ready[t]),
+          .take_i(take[t]),
+          .words_o(t_words[t]),
+          .nwords_o(t_nwords[t]),
+          .bad_parse_o(t_bad_parse[t]),
+          .fetch_err_o(t_fetch_err[t]),
+          .pc_o(t_pc[t]),
+          .seq_pc_o(t_seq_pc[t]),
+          .next_pc_o(t_next_pc[t]),
+          .loop_end_o(t_loop_end[t]),
+          .loop_back_o(t_loop_back[t])
+      );
+    end else begin : g_off
+      assign req_want[t] = 1'b0;
+      assign req_addr[t] = '0;
+      assign req_slot[t] = '0;
+      assign flush[t] = 1'b0;
+      assign ready[t] = 1'b0;
+      assign t_words[t] = '0;
+      assign t_nwords[t] = 3'd1;
+      assign t_bad_parse[t] = 1'b0;
+      assign t_fetch_err[t] = 1'b0;
+      assign t_pc[t] = '0;
+      assign t_seq_pc[t] = '0;
+      assign t_next_pc[t] = '0;
+      assign t_loop_end[t] = '0;
+      assign t_loop_back[t] = '0;
+    end
+  end
+
+  // fetch arbitration
+  tid_t req_rr_q;
+  tid_t req_tid;
+
+  assign req_grant = pick(req_want, req_rr_q, sched_cfg_i.resv_en, sched_cfg_i.resv_tid);
+  assign req_tid   = onehot_tid(req_grant);
+
+  always_comb begin
+    imem_req_o = '0;
+    imem_req_o.valid = req_grant != '0;
+    imem_req_o.tid = req_tid;
+    imem_req_o.addr = req_addr[req_tid];
+  end
+
+  // requests in flight, dropped when their thread flushes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_rr_q  <= '0;
+      flight1_q <= '0;
+      flight2_q <= '0;
+    end else begin
+      if (imem_req_o.valid) req_rr_q <= req_tid + tid_t'(1);
+      flight1_q.sent <= imem_req_o.valid;
+      flight1_q.live <= imem_req_o.valid && !flush[req_tid];
+      flight1_q.tid <= req_tid;
+      flight1_q.slot <= req_slot[req_tid];
+      flight2_q <= flight1_q;
+      flight2_q.live <= flight1_q.live && !flush[flight1_q.tid];
+    end
+  end
+
+  // decode arbitration
+  tid_t dec_rr_q;
+  tid_t take_tid;
+  logic take_any;
+
+  assign take = pick(ready, dec_rr_q, sched_cfg_i.resv_en, sched_cfg_i.resv_tid);
+  assign take_tid = onehot_tid(take);
+  assign take_any = take != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_rr_q <= '0;
+      s2_valid_q <= 1'b0;
+      s2_tid_q <= '0;
+      s2_words_q <= '0;
+      s2_nwords_q <= 3'd1;
+      s2_bad_parse_q <= 1'b0;
+      s2_fetch_err_q <= 1'b0;
+      s2_pc_q <= '0;
+      s2_seq_pc_q <= '0;
+      s2_next_pc_q <= '0;
+      s2_loop_end_q <= '0;
+      s2_loop_back_q <= '0;
+    end else begin
+      s2_valid_q <= take_any;
+      if (take_any) begin
+        dec_rr_q <= take_tid + tid_t'(1);
+        s2_tid_q <= take_tid;
+        s2_words_q <= t_words[take_tid];
+        s2_nwords_q <= t_nwords[take_tid];
+        s2_bad_parse_q <= t_bad_parse[take_tid];
+        s2_fetch_err_q <= t_fetch_err[take_tid];
+        s2_pc_q <= t_pc[take_tid];
+        s2_seq_pc_q <= t_seq_pc[take_tid];
+        s2_next_pc_q <= t_next_pc[take_tid];
+        s2_loop_end_q <= t_loop_end[take_tid];
+        s2_loop_back_q <= t_loop_back[take_tid];
+      end
+    end
+  end
+
+  // packet decoder
+  pkt_t dec_pkt;
+  logic dec_wr;
+
+  eel_decode u_decode (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(s2_valid_q),
+      .words_i(s2_words_q),
+      .nwords_i(s2_nwords_q),
+      .bad_parse_i(s2_bad_parse_q),
+      .fetch_err_i(s2_fetch_err_q),
+      .pc_i(s2_pc_q),
+      .seq_pc_i(s2_seq_pc_q),
+      .next_pc_i(s2_next_pc_q),
+      .loop_end_i(s2_loop_end_q),
+      .loop_back_i(s2_loop_back_q),
+      .pkt_o(dec_pkt)
+  );
+
+  assign dec_wr = s2_valid_q && !redirect_hit[s2_tid_q];
+
+  for (genvar t = 0; t < MaxThreads; t++) begin : g_buf
+    logic wr;
+    assign wr = dec_wr && s2_tid_q == tid_t'(t);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_v_q[t] <= 1'b0;
+        next_v_q[t] <= 1'b0;
+        head_q[t]   <= '0;
+        next_q[t]   <= '0;
+      end else if (redirect_hit[t]) begin
+        head_v_q[t] <= 1'b0;
+        next_v_q[t] <= 1'b0;
+      end else begin
+        unique case ({
+          head_v_q[t], next_v_q[t]
+        })
+          2'b00: begin
+            head_v_q[t] <= wr;
+            if (wr) head_q[t] <= dec_pkt;
+          end
+          2'b10: begin
+            if (pop_hit[t]) begin
+              head_v_q[t] <= wr;
+              if (wr) head_q[t] <= dec_pkt;
+            end else if (wr) begin
+              next_v_q[t] <= 1'b1;
+              next_q[t]   <= dec_pkt;
+            end
+          end
+          default: begin
+            if (pop_hit[t]) begin
+              head_q[t]   <= next_q[t];
+              next_v_q[t] <= wr;
+              if (wr) next_q[t] <= dec_pkt;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  assign head_valid_o = head_v_q;
+  assign head_pkt_o   = head_q;
+
+  // protocol and queue checks
+  `EEL_ASSERT(FeRspTiming, imem_rsp_i.valid == flight2_q.sent)
+  `EEL_ASSERT(FeReqAligned, imem_req_o.valid |-> imem_req_o.addr[3:0] == 4'd0)
+  `EEL_ASSERT(FeReqEnabled, imem_req_o.valid |-> fetch_en_i[imem_req_o.tid])
+  `EEL_ASSERT(FeReqThread, imem_req_o.valid |-> 32'(imem_req_o.tid) < NUM_THREADS)
+  `EEL_ASSERT(FePopValid, pop_valid_i |-> head_v_q[pop_tid_i])
+  `EEL_ASSERT(FeNextNeedsHead, (next_v_q & ~head_v_q) == '0)
+  `EEL_ASSERT(FeBufOverflow,
+              dec_wr && head_v_q[s2_tid_q] && next_v_q[s2_tid_q] |-> pop_hit[s2_tid_q])
+  `EEL_ASSERT(
+      FeResvFetch,
+      sched_cfg_i.resv_en && req_want[sched_cfg_i.resv_tid] |-> req_grant[sched_cfg_i.resv_tid])
+  `EEL_ASSERT(FeResvDecode,
+              sched_cfg_i.resv_en && ready[sched_cfg_i.resv_tid] |-> take[sched_cfg_i.resv_tid])
+  `EEL_ASSERT(FeOneTake, $onehot0(take))
+  `EEL_ASSERT(FeOneGrant, $onehot0(req_grant))
+  `EEL_ASSERT_KNOWN(FeReqKnown, imem_req_o.valid)
+  `EEL_ASSERT_KNOWN(FeHeadKnown, head_valid_o)
+
+endmodule
