@@ -1,0 +1,95 @@
+`include "eel_assert.svh"
+
+module eel_bypass
+  import eel_pkg::*;
+#(
+  parameter int unsigned NUM_GPRS  = 32,
+  parameter int unsigned NUM_LANES = 6,
+  parameter int unsigned NUM_LATE  = 4
+) (
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  reg_id_t                    id_i,
+  input  logic [NumRegIds-1:0][31:0] array_i,
+  input  logic                       e2_ok_i,
+  input  lane_t [NUM_LANES-1:0]      e2_i,
+  input  logic                       e3_ok_i,
+  input  lane_t [NUM_LANES-1:0]      e3_i,
+  input  logic                       w_ok_i,
+  input  lane_t [NUM_LANES-1:0]      w_i,
+  input  lane_t [NUM_LATE-1:0]       late_i,
+  output logic [31:0]                value_o
+);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic hit_low(lane_t lane, reg_id_t id);
+    return lane.en && lane.id == id;
+  endfunction
+
+  function automatic logic hit_high(lane_t lane, reg_id_t id);
+    return lane.en && lane.pair && (lane.id | RegIdW'(1)) == id;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                 exists;
+  logic [NUM_LANES-1:0] e2_low, e2_high;
+  logic [NUM_LANES-1:0] e3_low, e3_high;
+  logic [NUM_LANES-1:0] w_low, w_high;
+  logic [NUM_LATE-1:0]  late_low, late_high;
+  logic [31:0]          e2_data, e3_data, w_data, array_data;
+  logic                 e2_sel, e3_sel, w_sel, array_sel;
+
+  assign exists = (int'(id_i) < NUM_GPRS) || (id_i >= IdM0 && id_i <= IdCs1);
+
+  // lane matches
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      e2_low[l]  = hit_low(e2_i[l], id_i);
+      e2_high[l] = hit_high(e2_i[l], id_i);
+      e3_low[l]  = hit_low(e3_i[l], id_i);
+      e3_high[l] = hit_high(e3_i[l], id_i);
+      w_low[l]   = hit_low(w_i[l], id_i);
+      w_high[l]  = hit_high(w_i[l], id_i);
+    end
+    for (int l = 0; l < NUM_LATE; l++) begin
+      late_low[l]  = hit_low(late_i[l], id_i);
+      late_high[l] = hit_high(late_i[l], id_i);
+    end
+  end
+
+  // one-hot data per stage
+  always_comb begin
+    e2_data = '0;
+    e3_data = '0;
+    w_data  = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      e2_data |= ({32{e2_low[l]}} & e2_i[l].data[31:0]) | ({32{e2_high[l]}} & e2_i[l].data[63:32]);
+      e3_data |= ({32{e3_low[l]}} & e3_i[l].data[31:0]) | ({32{e3_high[l]}} & e3_i[l].data[63:32]);
+      w_data  |= ({32{w_low[l]}} & w_i[l].data[31:0]) | ({32{w_high[l]}} & w_i[l].data[63:32]);
+    end
+    for (int l = 0; l < NUM_LATE; l++) begin
+      w_data |= ({32{late_low[l]}} & late_i[l].data[31:0])
+              | ({32{late_high[l]}} & late_i[l].data[63:32]);
+    end
+  end
+
+  assign array_data = array_i[id_i];
+
+  // youngest stage wins
+  // the selects depend on ids and enables only, so late load data passes just the and-or of
+  // its stage and the final and-or below
+  assign e2_sel = exists && e2_ok_i && |{e2_low, e2_high};
+  assign e3_sel = exists && !e2_sel && e3_ok_i && |{e3_low, e3_high};
+  assign w_sel = exists && !e2_sel && !e3_sel && w_ok_i && |{w_low, w_high, late_low, late_high};
+  assign array_sel = exists && !e2_sel && !e3_sel && !w_sel;
+
+  assign value_o = ({32{e2_sel}} & e2_data)
+                 | ({32{e3_sel}} & e3_data)
+                 | ({32{w_sel}} & w_data)
+                 | ({32{array_sel}} & array_data);
+
+  `EEL_ASSERT(EOneHitE2, !e2_ok_i || $onehot0({e2_low, e2_high}))
+  `EEL_ASSERT(EOneHitE3, !e3_ok_i || $onehot0({e3_low, e3_high}))
+  `EEL_ASSERT(EOneHitW, !w_ok_i || $onehot0({w_low, w_high, late_low, late_high}))
+
+endmodule
