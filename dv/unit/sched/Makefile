@@ -1,0 +1,31 @@
+ROOT  := $(abspath ../../..)
+BUILD := $(ROOT)/build/sched
+RTL   := $(ROOT)/rtl
+SEEDS ?= 1 2 3 4 5
+
+SRCS := $(RTL)/eel_lint.vlt $(RTL)/eel_pkg.sv $(RTL)/eel_sched.sv tb_sched.sv
+VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME \
+  -I$(RTL) --timescale 1ns/1ps --top-module tb_sched -j 2
+
+.PHONY: all lint run mutants clean
+
+all: run
+
+lint:
+	verilator --lint-only -Wall -I$(RTL) $(RTL)/eel_lint.vlt $(RTL)/eel_pkg.sv $(RTL)/eel_sched.sv --top-module eel_sched
+	slang -q -I $(RTL) $(RTL)/eel_pkg.sv $(RTL)/eel_sched.sv --top eel_sched
+
+$(BUILD)/t%/Vtb_sched: $(SRCS)
+	verilator $(VFLAGS) -GNUM_THREADS=$* --Mdir $(BUILD)/t$* -o Vtb_sched $(SRCS) > $(BUILD)/t$*.build.log
+
+run: lint $(BUILD)/t4/Vtb_sched $(BUILD)/t2/Vtb_sched
+	@set -e; for t in 4 2; do for s in $(SEEDS); do \
+	  $(BUILD)/t$$t/Vtb_sched +seed=$$s | tee $(BUILD)/t$$t.seed$$s.log | grep -v '^-'; \
+	  grep -q '^PASS' $(BUILD)/t$$t.seed$$s.log; \
+	done; done
+
+mutants:
+	python3 mutants.py
+
+clean:
+	rm -rf $(BUILD)

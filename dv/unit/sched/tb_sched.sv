@@ -1,0 +1,614 @@
+module tb_sched
+  import eel_pkg::*;
+#(
+  parameter int unsigned NUM_THREADS = 4
+);
+
+  localparam int unsigned Cycles = 200000;
+
+  typedef struct {
+    tid_t tid;
+    int   issued;
+    int   removed;
+    logic wake;
+    pkt_t pkt;
+  } flight_t;
+
+  logic                           clk;
+  logic                           rst_n;
+
+  logic          [MaxThreads-1:0] head_valid;
+  pkt_t          [MaxThreads-1:0] head_pkt;
+  logic                           pop_valid;
+  tid_t                           pop_tid;
+  pkt_t                           r_pkt;
+  pipe_t                          pipe;
+  redirect_t                      redirect;
+  wdec_t                          wdec;
+  logic          [MaxThreads-1:0] wake;
+  run_ctl_t                       run_ctl;
+  sched_cfg_t                     sched_cfg;
+  thread_state_e [MaxThreads-1:0] state;
+  logic          [MaxThreads-1:0] fetch_en;
+  kill_t                          abandon;
+  logic                           perf_issue;
+  tid_t                           perf_issue_tid;
+  logic                           perf_empty;
+
+  eel_sched #(
+    .NUM_THREADS(NUM_THREADS)
+  ) u_dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .head_valid_i    (head_valid),
+    .head_pkt_i      (head_pkt),
+    .pop_valid_o     (pop_valid),
+    .pop_tid_o       (pop_tid),
+    .r_pkt_o         (r_pkt),
+    .pipe_o          (pipe),
+    .redirect_i      (redirect),
+    .wdec_i          (wdec),
+    .wake_i          (wake),
+    .run_ctl_i       (run_ctl),
+    .sched_cfg_i     (sched_cfg),
+    .state_o         (state),
+    .fetch_en_o      (fetch_en),
+    .abandon_o       (abandon),
+    .perf_issue_o    (perf_issue),
+    .perf_issue_tid_o(perf_issue_tid),
+    .perf_empty_o    (perf_empty)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // stimulus knobs, changed per phase
+  int unsigned   head_pct;
+  int unsigned   hazard_regs;
+  int unsigned   redirect_pct;
+  int unsigned   park_pct;
+  int unsigned   exc_pct;
+  int unsigned   wake_pct;
+  int unsigned   halt_pct;
+  int unsigned   cfg_pct;
+  int unsigned   memop_pct;
+
+  // reference model state
+  int            cycle;
+  tid_t          turn;
+  tid_t          last_steal;
+  thread_state_e model_state   [MaxThreads];
+  bit            halt_pending  [MaxThreads];
+  bit            stepping      [MaxThreads];
+  bit            woken         [MaxThreads];
+  bit            replay        [MaxThreads];
+  flight_t       flight        [$];
+  bit            redirect_due  [MaxThreads];
+  bit            head_gone     [MaxThreads];
+  sched_cfg_t    prev_cfg;
+
+  // results
+  int            errors;
+  int            issued        [MaxThreads];
+  int            steals;
+  int            parks;
+  int            abandons;
+  int            waits;
+  int            steps_done;
+  int            hazard_stalls;
+  int            memop_holds;
+  int            resv_eligible;
+  int            resv_wait;
+  int            resv_worst;
+  int            resv_issues;
+
+  function automatic int unsigned chance(int unsigned pct);
+    return ($urandom_range(99) < pct) ? 1 : 0;
+  endfunction
+
+  function automatic reg_mask_t random_regs(int unsigned count);
+    reg_mask_t mask;
+    mask = '0;
+    for (int i = 0; i < count; i++) begin
+      if (chance(15) != 0) begin
+        mask[NumRegIds-1-$urandom_range(3)] = 1'b1;
+      end else begin
+        mask[$urandom_range(hazard_regs-1)] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic pkt_t random_pkt();
+    pkt_t pkt;
+    pkt            = '0;
+    pkt.pc         = $urandom();
+    pkt.next_pc    = $urandom();
+    pkt.uop[0].imm = $urandom();
+    pkt.rd_mask    = random_regs($urandom_range(3));
+    pkt.wr_short   = random_regs($urandom_range(2));
+    pkt.wr_long    = chance(40) != 0 ? random_regs($urandom_range(1, 2)) : '0;
+    pkt.prd_mask   = chance(30) != 0 ? 4'($urandom()) : '0;
+    pkt.pwr_short  = chance(30) != 0 ? 4'($urandom()) : '0;
+    pkt.pwr_long   = chance(15) != 0 ? 4'($urandom()) : '0;
+    pkt.usr_rd     = chance(10) != 0;
+    pkt.usr_wr     = chance(10) != 0;
+    pkt.hist_rd    = chance(5) != 0;
+    pkt.hist_wr    = chance(5) != 0;
+    pkt.cr_rd      = chance(5) != 0;
+    pkt.cr_wr      = chance(5) != 0;
+    pkt.has_mem    = chance(40) != 0;
+    pkt.has_store  = pkt.has_mem && chance(40) != 0;
+    pkt.has_memop  = pkt.has_mem && !pkt.has_store && chance(memop_pct) != 0;
+    pkt.is_wait    = chance(2) != 0;
+    return pkt;
+  endfunction
+
+  function automatic int age(flight_t entry);
+    return cycle - entry.issued;
+  endfunction
+
+  // present at the start of this cycle
+  function automatic bit present(flight_t entry);
+    return entry.removed < 0 || cycle < entry.removed;
+  endfunction
+
+  // distance rule of the reference: result of distance d usable d cycles on
+  function automatic bit blocked(tid_t t, pkt_t head);
+    foreach (flight[i]) begin
+      int   d;
+      pkt_t older;
+      if (flight[i].tid != t || !present(flight[i])) continue;
+      d     = age(flight[i]);
+      older = flight[i].pkt;
+      if (d < 2 && ((head.rd_mask & older.wr_short) != 0 || (head.prd_mask & older.pwr_short) != 0)) begin
+        return 1;
+      end
+      if (d < 4) begin
+        if ((head.rd_mask & older.wr_long) != 0 || (head.prd_mask & older.pwr_long) != 0) return 1;
+        if (head.usr_rd && older.usr_wr) return 1;
+        if (head.hist_rd && older.hist_wr) return 1;
+        if (head.cr_rd && older.cr_wr) return 1;
+      end
+      if (d < 3 && (head.has_store || head.has_memop)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit busy(tid_t t);
+    foreach (flight[i]) begin
+      if (flight[i].tid == t && present(flight[i])) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit wait_pending(tid_t t);
+    foreach (flight[i]) begin
+      if (flight[i].tid == t && present(flight[i]) && flight[i].pkt.is_wait) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int in_stage(int stage);
+    foreach (flight[i]) begin
+      if (present(flight[i]) && age(flight[i]) == stage + 1) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // inputs of this cycle
+  task automatic drive();
+    int w;
+
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (head_gone[t]) head_valid[t] = 1'b0;
+      head_gone[t] = 0;
+      if (!head_valid[t] && chance(head_pct) != 0) begin
+        head_valid[t] = 1'b1;
+        head_pkt[t]   = random_pkt();
+      end
+    end
+
+    redirect = '0;
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (redirect_due[t]) begin
+        redirect.valid  = 1'b1;
+        redirect.tid    = tid_t'(t);
+        redirect_due[t] = 0;
+        break;
+      end
+    end
+    if (!redirect.valid && chance(redirect_pct) != 0) begin
+      redirect.valid = 1'b1;
+      redirect.tid   = tid_t'($urandom_range(NUM_THREADS - 1));
+    end
+    redirect.pc = $urandom();
+
+    wdec        = '0;
+    w           = in_stage(StW);
+    if (w >= 0) begin
+      int unsigned roll;
+      roll       = $urandom_range(99);
+      wdec.valid = 1'b1;
+      wdec.tid   = flight[w].tid;
+      wdec.pc    = flight[w].pkt.pc;
+      if (roll < park_pct) begin
+        wdec.park = 1'b1;
+      end else if (roll < park_pct + exc_pct) begin
+        wdec.exc   = 1'b1;
+        wdec.cause = CauseTrap;
+      end else begin
+        wdec.commit  = 1'b1;
+        wdec.is_wait = flight[w].pkt.is_wait;
+      end
+    end
+
+    for (int t = 0; t < MaxThreads; t++) begin
+      wake[t] = chance(wake_pct) != 0;
+    end
+
+    run_ctl = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      case (model_state[t])
+        TS_HALTED: begin
+          if (chance(20) != 0) begin
+            if (chance(30) != 0) run_ctl.step[t] = 1'b1;
+            else run_ctl.start[t] = 1'b1;
+          end
+        end
+        TS_WAITING: run_ctl.resume[t] = chance(10) != 0;
+        default: ;
+      endcase
+      if (chance(halt_pct) != 0) run_ctl.halt[t] = 1'b1;
+      if (model_state[t] == TS_PARKED && chance(halt_pct * 10) != 0) run_ctl.halt[t] = 1'b1;
+    end
+
+    if (chance(cfg_pct) != 0) begin
+      sched_cfg.dynamic  = chance(50) != 0;
+      sched_cfg.resv_en  = chance(60) != 0;
+      sched_cfg.resv_tid = tid_t'($urandom_range(NUM_THREADS - 1));
+    end
+  endtask
+
+  // one cycle of the reference, checked against the outputs
+  task automatic step_model();
+    bit            ready        [MaxThreads];
+    bit            ready_early  [MaxThreads];
+    bit            kill_w       [MaxThreads];
+    bit            sel;
+    tid_t          sel_tid;
+    bit            own;
+    bit            do_issue;
+    thread_state_e next_state   [MaxThreads];
+    bit            abandon_done;
+    int            w;
+
+    for (int t = 0; t < MaxThreads; t++) begin
+      kill_w[t] = wdec.valid && (wdec.park || wdec.exc) && wdec.tid == tid_t'(t);
+    end
+
+    // wake record, from the cycle the requests leave in E2
+    foreach (flight[i]) begin
+      if (present(flight[i]) && age(flight[i]) >= 3 && wake[flight[i].tid]) flight[i].wake = 1;
+    end
+
+    // expected occupancy
+    for (int s = 0; s < NumStages; s++) begin
+      int i;
+      bit exp_valid;
+      i         = in_stage(s);
+      exp_valid = i >= 0;
+      if (exp_valid && s <= StE1 && redirect.valid && redirect.tid == flight[i].tid) exp_valid = 0;
+      if (pipe[s].valid !== exp_valid || (exp_valid && pipe[s].tid !== flight[i].tid)) begin
+        fail($sformatf(
+             "stage %0d expected %0b/%0d got %0b/%0d",
+             s,
+             exp_valid,
+             exp_valid ? flight[i].tid : 0,
+             pipe[s].valid,
+             pipe[s].tid
+             ));
+      end
+    end
+    if (in_stage(StR) >= 0 && r_pkt !== flight[in_stage(StR)].pkt)
+      fail("r_pkt differs from the issued head");
+
+    // readiness
+    for (int t = 0; t < MaxThreads; t++) begin
+      bit hold;
+      hold = t >= NUM_THREADS || model_state[t] != TS_RUNNING || !head_valid[t];
+      hold |= redirect.valid && redirect.tid == tid_t'(t);
+      hold |= halt_pending[t] || run_ctl.halt[t];
+      hold |= stepping[t] && busy(tid_t'(t));
+      hold |= wait_pending(tid_t'(t));
+      if (head_valid[t] && head_pkt[t].has_memop && !replay[t] &&
+          !(sched_cfg.resv_en && sched_cfg.resv_tid == tid_t'(t))) begin
+        bit other_replay;
+        other_replay = 0;
+        for (int u = 0; u < MaxThreads; u++) begin
+          if (u != t && replay[u]) other_replay = 1;
+        end
+        if (other_replay) begin
+          if (!hold) memop_holds++;
+          hold = 1;
+        end
+      end
+      ready_early[t] = !hold && !blocked(tid_t'(t), head_pkt[t]);
+      if (!hold && !ready_early[t]) hazard_stalls++;
+      ready[t] = ready_early[t] && !kill_w[t];
+    end
+
+    // turn rules
+    sel     = 0;
+    own     = 0;
+    sel_tid = turn;
+    if (ready_early[turn]) begin
+      sel = 1;
+      own = 1;
+    end else if (sched_cfg.dynamic && !(sched_cfg.resv_en && sched_cfg.resv_tid == turn)) begin
+      for (int i = 1; i <= MaxThreads; i++) begin
+        tid_t c;
+        c = last_steal + tid_t'(i);
+        if (ready_early[c] && !head_pkt[c].has_memop &&
+            !(sched_cfg.resv_en && sched_cfg.resv_tid == c)) begin
+          sel     = 1;
+          sel_tid = c;
+          break;
+        end
+      end
+    end
+    do_issue = sel && !kill_w[sel_tid];
+
+    if (pop_valid !== do_issue || (do_issue && pop_tid !== sel_tid)) begin
+      fail(
+        $sformatf(
+        "issue expected %0b/%0d got %0b/%0d (turn %0d)", do_issue, sel_tid, pop_valid, pop_tid, turn
+        ));
+    end
+    if (perf_issue !== do_issue || perf_empty !== !do_issue || (do_issue && perf_issue_tid !== sel_tid)) begin
+      fail("perf outputs");
+    end
+    if (do_issue && sched_cfg.resv_en && sel_tid == sched_cfg.resv_tid && sel_tid != turn) begin
+      fail("reserved thread issued outside its turn");
+    end
+
+    // reservation bound, counting only the cycles the reserved thread is ready
+    if (sched_cfg != prev_cfg) resv_wait = 0;
+    prev_cfg = sched_cfg;
+    if (sched_cfg.resv_en && ready[sched_cfg.resv_tid]) begin
+      resv_eligible++;
+      resv_wait++;
+      if (do_issue && sel_tid == sched_cfg.resv_tid) begin
+        resv_issues++;
+        if (resv_wait > resv_worst) resv_worst = resv_wait;
+        if (resv_wait > 4) fail($sformatf("reserved thread waited %0d cycles", resv_wait));
+        resv_wait = 0;
+      end
+    end else begin
+      resv_wait = 0;
+    end
+
+    // thread states
+    abandon_done = 0;
+    for (int t = 0; t < MaxThreads; t++) begin
+      bit at_w;
+      at_w          = wdec.valid && wdec.tid == tid_t'(t);
+      next_state[t] = model_state[t];
+      case (model_state[t])
+        TS_HALTED: begin
+          if (run_ctl.start[t]) begin
+            next_state[t] = TS_RUNNING;
+          end else if (run_ctl.step[t]) begin
+            next_state[t] = TS_RUNNING;
+            stepping[t]   = 1;
+          end
+        end
+        TS_RUNNING: begin
+          if (at_w && wdec.park) begin
+            next_state[t] = TS_PARKED;
+            w             = in_stage(StW);
+            woken[t]      = flight[w].wake;
+            parks++;
+          end else if (at_w && stepping[t] && (wdec.commit || wdec.exc)) begin
+            next_state[t] = TS_HALTED;
+            steps_done++;
+          end else if (at_w && wdec.commit && wdec.is_wait) begin
+            next_state[t] = TS_WAITING;
+            waits++;
+          end else if (halt_pending[t] && !busy(tid_t'(t))) begin
+            next_state[t] = TS_HALTED;
+          end
+        end
+        TS_WAITING: begin
+          if (halt_pending[t]) next_state[t] = TS_HALTED;
+          else if (run_ctl.resume[t]) next_state[t] = TS_RUNNING;
+        end
+        TS_PARKED: begin
+          if (halt_pending[t]) begin
+            if (!abandon_done) begin
+              abandon_done = 1;
+              abandons++;
+              next_state[t] = TS_HALTED;
+              if (abandon.valid !== 1'b1 || abandon.tid !== tid_t'(t)) fail("abandon expected");
+            end
+          end else if (woken[t] || wake[t]) begin
+            next_state[t] = TS_RUNNING;
+            woken[t]      = 0;
+          end
+        end
+        default: ;
+      endcase
+      if (state[t] !== model_state[t]) begin
+        fail($sformatf(
+             "thread %0d state expected %s got %s", t, model_state[t].name(), state[t].name()));
+      end
+      if (fetch_en[t] !== (t < NUM_THREADS &&
+                           (model_state[t] != TS_HALTED || run_ctl.start[t] || run_ctl.step[t]))) begin
+        fail($sformatf("thread %0d fetch enable", t));
+      end
+    end
+    if (!abandon_done && abandon.valid !== 1'b0) fail("unexpected abandon");
+
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (run_ctl.halt[t] && model_state[t] != TS_HALTED) halt_pending[t] = 1;
+      if (next_state[t] == TS_HALTED) begin
+        halt_pending[t] = 0;
+        stepping[t]     = 0;
+      end
+      if (next_state[t] != TS_PARKED) woken[t] = 0;
+      if (model_state[t] == TS_PARKED && next_state[t] == TS_RUNNING) replay[t] = 1;
+      if ((do_issue && sel_tid == tid_t'(t)) || next_state[t] != TS_RUNNING) replay[t] = 0;
+      model_state[t] = next_state[t];
+    end
+
+    // removals take effect from the next cycle
+    foreach (flight[i]) begin
+      int a;
+      a = age(flight[i]);
+      if (!present(flight[i])) continue;
+      if (redirect.valid && redirect.tid == flight[i].tid && a <= 2) flight[i].removed = cycle + 1;
+      if (kill_w[flight[i].tid] && a <= 4) flight[i].removed = cycle + 1;
+    end
+    if (wdec.valid && (wdec.park || wdec.exc)) redirect_due[wdec.tid] = 1;
+    if (redirect.valid) head_gone[redirect.tid] = 1;
+
+    // issue
+    if (do_issue) begin
+      flight_t entry;
+      entry.tid     = sel_tid;
+      entry.issued  = cycle;
+      entry.removed = -1;
+      entry.wake    = 0;
+      entry.pkt     = head_pkt[sel_tid];
+      flight.push_back(entry);
+      issued[sel_tid]++;
+      if (!own) steals++;
+      head_gone[sel_tid] = 1;
+    end
+    if (sel && !own) last_steal = sel_tid;
+
+    // retire
+    while (flight.size() > 0 && (cycle + 1 - flight[0].issued > NumStages ||
+                                 (flight[0].removed >= 0 && flight[0].removed <= cycle + 1))) begin
+      void'(flight.pop_front());
+    end
+    for (int i = flight.size() - 1; i >= 0; i--) begin
+      if (flight[i].removed >= 0 && flight[i].removed <= cycle + 1) flight.delete(i);
+    end
+
+    turn = turn + 1'b1;
+    cycle++;
+  endtask
+
+  task automatic set_phase(int phase);
+    head_pct     = 70;
+    hazard_regs  = 8;
+    redirect_pct = 2;
+    park_pct     = 8;
+    exc_pct      = 3;
+    wake_pct     = 10;
+    halt_pct     = 0;
+    cfg_pct      = 0;
+    memop_pct = (phase % 2 == 0) ? 5 : 40;
+    case (phase % 6)
+      0: begin
+        sched_cfg = '0;
+      end
+      1: begin
+        sched_cfg   = '{dynamic: 1'b1, resv_en: 1'b0, resv_tid: '0};
+        hazard_regs = 4;
+      end
+      2: begin
+        sched_cfg = '{
+          dynamic: 1'b1,
+          resv_en: 1'b1,
+          resv_tid: tid_t'($urandom_range(NUM_THREADS - 1))
+        };
+        head_pct = 90;
+      end
+      3: begin
+        sched_cfg = '{
+          dynamic: 1'b0,
+          resv_en: 1'b1,
+          resv_tid: tid_t'($urandom_range(NUM_THREADS - 1))
+        };
+        park_pct = 20;
+        wake_pct = 3;
+      end
+      4: begin
+        cfg_pct      = 2;
+        halt_pct     = 1;
+        redirect_pct = 5;
+      end
+      default: begin
+        sched_cfg.dynamic = 1'b1;
+        cfg_pct           = 1;
+        halt_pct          = 2;
+        head_pct          = 95;
+        hazard_regs       = 16;
+        park_pct          = 4;
+      end
+    endcase
+  endtask
+
+  initial begin
+    int unsigned seed;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+
+    rst_n      = 1'b0;
+    head_valid = '0;
+    head_pkt   = '0;
+    redirect   = '0;
+    wdec       = '0;
+    wake       = '0;
+    run_ctl    = '0;
+    sched_cfg  = '0;
+    cycle      = 0;
+    turn       = '0;
+    last_steal = '0;
+    errors     = 0;
+    prev_cfg   = '0;
+    for (int t = 0; t < MaxThreads; t++) begin
+      model_state[t]  = TS_HALTED;
+      halt_pending[t] = 0;
+      stepping[t]     = 0;
+      woken[t]        = 0;
+      replay[t]       = 0;
+      redirect_due[t] = 0;
+      head_gone[t]    = 0;
+      issued[t]       = 0;
+    end
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int n = 0; n < Cycles; n++) begin
+      if (n % 5000 == 0) set_phase(n / 5000);
+      drive();
+      #1;
+      step_model();
+      @(negedge clk);
+    end
+
+    $display("seed %0d threads %0d cycles %0d", seed, NUM_THREADS, Cycles);
+    for (int t = 0; t < NUM_THREADS; t++) $display("  issued[%0d] %0d", t, issued[t]);
+    $display("  steals %0d parks %0d abandons %0d waits %0d steps %0d", steals, parks, abandons,
+             waits, steps_done);
+    $display("  hazard stalls %0d memop holds %0d", hazard_stalls, memop_holds);
+    $display("  reserved thread: ready cycles %0d issues %0d longest interval %0d", resv_eligible,
+             resv_issues, resv_worst);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL %0d errors", errors);
+    $finish;
+  end
+
+endmodule
