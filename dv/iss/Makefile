@@ -2,7 +2,7 @@ BUILD ?= ../../build/iss
 CC := gcc
 CFLAGS ?= -O2 -std=c11 -Wall -Wextra
 
-SOURCES := iss_main.c iss_decode.c iss_exec.c
+SOURCES := iss_main.c iss_decode.c iss_exec.c iss_replay.c
 HEADERS := eel_iss.h
 
 $(BUILD)/eel_iss: $(SOURCES) $(HEADERS)

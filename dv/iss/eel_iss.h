@@ -43,7 +43,8 @@ enum cause {
   CAUSE_MISALIGN = 0x02,
   CAUSE_DATA_ERR = 0x03,
   CAUSE_FETCH_ERR = 0x04,
-  CAUSE_TRAP = 0x05
+  CAUSE_TRAP = 0x05,
+  CAUSE_IRQ = 0x80
 };
 
 enum vector {
@@ -51,7 +52,8 @@ enum vector {
   VEC_MISALIGN = 0x20,
   VEC_DATA_ERR = 0x30,
   VEC_FETCH_ERR = 0x40,
-  VEC_TRAP = 0x50
+  VEC_TRAP = 0x50,
+  VEC_IRQ = 0x60
 };
 
 enum kind {
@@ -127,6 +129,22 @@ typedef struct {
   int running;
 } thread_t;
 
+#define NUM_IRQ_LINES 32
+
+/* an interrupt entry taken from a testbench log */
+typedef struct {
+  unsigned long index;
+  uint32_t pc;
+  int line;
+} irq_record_t;
+
+typedef struct {
+  irq_record_t *irq[NUM_THREADS];
+  size_t irq_count[NUM_THREADS];
+  size_t irq_next[NUM_THREADS];
+  unsigned long records[NUM_THREADS];
+} irq_replay_t;
+
 typedef struct {
   uint32_t imem[IMEM_BYTES / 4];
   uint8_t *tcm;
@@ -143,5 +161,11 @@ int insn_is_mem_access(const insn_t *in);
 int xu_pair_fields(int op, int *d, int *s, int *t);
 
 int step_thread(machine_t *m, int tid, FILE *log);
+void take_interrupt(machine_t *m, int tid, int line, FILE *log);
+
+int irq_replay_load(irq_replay_t *replay, const char *path);
+int irq_replay_before(machine_t *m, irq_replay_t *replay, int tid, unsigned long done,
+                      int *waiting, FILE *log);
+void irq_replay_free(irq_replay_t *replay);
 
 #endif

@@ -542,6 +542,11 @@ static void take_exception(machine_t *m, int tid, uint32_t pc, uint32_t cause, u
   fprintf(log, "T%d %08x X %04x -> %08x\n", tid, pc, cause, t->pc);
 }
 
+void take_interrupt(machine_t *m, int tid, int line, FILE *log) {
+  uint32_t pc = m->thread[tid].pc;
+  take_exception(m, tid, pc, CAUSE_IRQ + (uint32_t)line, VEC_IRQ, pc, log);
+}
+
 /* runs one packet of a thread; returns 1 when the thread ends with wait */
 int step_thread(machine_t *m, int tid, FILE *log) {
   thread_t *t = &m->thread[tid];

@@ -4,7 +4,7 @@
 #include "eel_iss.h"
 
 static void usage(void) {
-  fprintf(stderr, "usage: eel_iss --dir OUTDIR --log FILE [--max-packets N]\n");
+  fprintf(stderr, "usage: eel_iss --dir OUTDIR --log FILE [--max-packets N] [--irq-log FILE]\n");
   exit(1);
 }
 
@@ -78,7 +78,7 @@ static int load_threads(machine_t *m, const char *dir) {
 }
 
 int main(int argc, char **argv) {
-  const char *dir = NULL, *log_name = NULL;
+  const char *dir = NULL, *log_name = NULL, *irq_name = NULL;
   unsigned long long max_packets = 200000;
 
   for (int i = 1; i < argc; i++) {
@@ -88,6 +88,8 @@ int main(int argc, char **argv) {
       log_name = argv[++i];
     else if (!strcmp(argv[i], "--max-packets") && i + 1 < argc)
       max_packets = strtoull(argv[++i], NULL, 0);
+    else if (!strcmp(argv[i], "--irq-log") && i + 1 < argc)
+      irq_name = argv[++i];
     else
       usage();
   }
@@ -102,6 +104,19 @@ int main(int argc, char **argv) {
   load_dmem(m, dir);
   int live = load_threads(m, dir);
 
+  irq_replay_t replay;
+  memset(&replay, 0, sizeof(replay));
+  if (irq_name) {
+    if (irq_replay_load(&replay, irq_name)) return 1;
+    for (int tid = 0; tid < NUM_THREADS; tid++) {
+      if (replay.records[tid] && !m->thread[tid].running) {
+        fprintf(stderr, "eel_iss: %s has records of thread %d, which is not started\n",
+                irq_name, tid);
+        return 1;
+      }
+    }
+  }
+
   FILE *log = fopen(log_name, "w");
   if (!log) {
     fprintf(stderr, "eel_iss: cannot write %s\n", log_name);
@@ -110,21 +125,44 @@ int main(int argc, char **argv) {
 
   /* round robin, one packet per running thread */
   unsigned long long packets = 0;
-  while (live > 0) {
-    for (int tid = 0; tid < NUM_THREADS; tid++) {
+  unsigned long records[NUM_THREADS] = {0};
+  int waiting[NUM_THREADS] = {0};
+  int status = 0;
+  while (live > 0 && !status) {
+    for (int tid = 0; tid < NUM_THREADS && !status; tid++) {
       if (!m->thread[tid].running) continue;
       if (packets++ >= max_packets) {
-        fclose(log);
         fprintf(stderr, "eel_iss: stopped after %llu packets with %d threads running\n",
                 max_packets, live);
-        return 2;
+        status = 2;
+        break;
       }
-      if (step_thread(m, tid, log)) {
+
+      if (irq_name) {
+        int taken = irq_replay_before(m, &replay, tid, records[tid], &waiting[tid], log);
+        if (taken < 0) {
+          status = 3;
+          break;
+        }
+        if (taken) {
+          records[tid]++;
+          continue;
+        }
+      }
+
+      int waits = step_thread(m, tid, log);
+      records[tid]++;
+
+      /* a thread that the testbench log shows going on after wait keeps running */
+      if (waits && irq_name && records[tid] < replay.records[tid]) {
+        waiting[tid] = 1;
+      } else if (waits) {
         m->thread[tid].running = 0;
         live--;
       }
     }
   }
   fclose(log);
-  return 0;
+  irq_replay_free(&replay);
+  return status;
 }
