@@ -41,13 +41,36 @@ test-unit:
 test-top: iss
 	$(PYTHON) dv/run_tests.py --build $(BUILD)
 
+.PHONY: measure
+measure: iss
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --measure
+
 iss:
 	$(MAKE) -C dv/iss BUILD=$(abspath $(BUILD))/iss
 
+.PHONY: coverage
+coverage:
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage
+
 clean:
 	rm -rf $(BUILD)
+
+# proofs
+.PHONY: formal
+formal:
+	formal/run.sh
 
 # protocol models, run outside CI
 .PHONY: model
 model:
 	model/run.sh
+
+# synthesis and timing of the full core, run outside CI
+.PHONY: synth
+synth:
+	syn/synth.sh $(BUILD)/synth
+
+# mutation table, run outside CI
+.PHONY: mutants
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs 6 --record

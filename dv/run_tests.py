@@ -5,6 +5,8 @@ import re
 import shutil
 import subprocess
 import sys
+import time
+from dataclasses import dataclass
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -16,21 +18,79 @@ TB_BUILD = BUILD / "tb"
 ISS_BUILD = TB_BUILD / "iss"
 ASSEMBLER = DV / "asm" / "eelasm.py"
 RANDPROG = DV / "asm" / "randprog.py"
+KERNEL_CHECK = DV / "kernels" / "check.py"
 
 RUN_TIMEOUT = 1800
 BUILD_TIMEOUT = 3600
 
-# mode, seed, data retry %, fetch retry %, spurious wake %
-QUICK_RUNS = [
-    (0, 1, 0, 0, 0),
-    (1, 1, 0, 0, 0),
+
+
+@dataclass(frozen=True)
+class Run:
+    mode: int
+    seed: int
+    dretry: int = 0
+    iretry: int = 0
+    swake: int = 0
+    inject_threads: int = 0xF
+    reset_at: int = 0
+
+    @property
+    def tag(self):
+        text = f"m{self.mode}_s{self.seed}_d{self.dretry}_i{self.iretry}_w{self.swake}"
+        if self.inject_threads != 0xF:
+            text += f"_t{self.inject_threads:x}"
+        if self.reset_at:
+            text += f"_r{self.reset_at}"
+        return text
+
+    @property
+    def label(self):
+        text = (f"mode={self.mode} seed={self.seed} dretry={self.dretry} iretry={self.iretry} "
+                f"swake={self.swake}")
+        if self.inject_threads != 0xF:
+            text += f" inject_threads={self.inject_threads:x}"
+        if self.reset_at:
+            text += f" reset_at={self.reset_at}"
+        return text
+
+    def plusargs(self):
+        args = [f"+mode={self.mode}", f"+seed={self.seed}", f"+dretry={self.dretry}",
+                f"+iretry={self.iretry}", f"+swake={self.swake}",
+                f"+inject_threads={self.inject_threads:x}"]
+        if self.reset_at:
+            args += [f"+reset_at={self.reset_at}", "+stale_rsp=1"]
+        return args
+
+
+QUICK_RUNS = [Run(0, 1), Run(1, 1)]
+INJECTED_RUNS = [
+    Run(0, 11, 10, 10, 2),
+    Run(1, 12, 10, 10, 2),
+    Run(0, 13, 30, 0, 5),
+    Run(1, 14, 0, 30, 0),
 ]
-FULL_RUNS = QUICK_RUNS + [
-    (0, 11, 10, 10, 2),
-    (1, 12, 10, 10, 2),
-    (0, 13, 30, 0, 5),
-    (1, 14, 0, 30, 0),
+FULL_RUNS = QUICK_RUNS + INJECTED_RUNS
+
+# reset in mid-traffic, on cases that touch l2 so that a thread is parked on a fill
+RESET_RUNS = [
+    Run(0, 21, 10, 5, 0, reset_at=30),
+    Run(1, 22, 10, 5, 0, reset_at=45),
 ]
+RESET_CASES = ("rand_", "store_l2")
+
+# measurement runs, where the reserved thread of m_resv gets no injected retry
+MAC_CASE = "k_fir"
+MAC_RUN = Run(0, 1)
+MAC_TARGET = 0.90
+DYN_CASE = "m_dyn_chain"
+DYN_RUNS = [Run(0, 1), Run(1, 1)]
+DYN_TARGET = 1.8
+RESV_CASE = "m_resv"
+RESV_RUNS = [Run(0, 31, 10, 10, 2, inject_threads=0xE), Run(1, 32, 10, 10, 2, inject_threads=0xE)]
+RESV_TARGET = 4
+MEASURE_CASES = (MAC_CASE, DYN_CASE, RESV_CASE)
+
 UNIT_SEEDS_QUICK = [1]
 UNIT_SEEDS_FULL = [1, 2, 3]
 
@@ -116,6 +176,59 @@ def split_threads(text):
     return threads
 
 
+STORE_RE = re.compile(r"\[([0-9a-f]{8})\]([bhwd])=([0-9a-f]+)")
+STORE_BYTES = {"b": 1, "h": 2, "w": 4, "d": 8}
+
+
+def read_config(image):
+    config = {}
+    for row in (image / "config.txt").read_text().splitlines():
+        key, _, value = row.partition("=")
+        if value:
+            config[key.strip()] = value.strip()
+    return config
+
+
+def parse_number(text):
+    return int(text, 0)
+
+
+def masked_addresses(config):
+    if not config.get("mask_store"):
+        return set()
+    return {parse_number(item) for item in config["mask_store"].split(",") if item.strip()}
+
+
+def expected_words(config):
+    words = []
+    for item in config.get("expect_word", "").split(","):
+        if item.strip():
+            address, _, value = item.partition(":")
+            words.append((parse_number(address), parse_number(value) & 0xFFFFFFFF))
+    return words
+
+
+def case_modes(config):
+    if "modes" not in config:
+        return {0, 1}
+    return {int(item) for item in config["modes"].split(",") if item.strip()}
+
+
+# a store is masked when it touches the word at a listed address
+def mask_stores(threads, masked):
+    if not masked:
+        return threads
+
+    def replace(match):
+        address = int(match.group(1), 16)
+        end = address + STORE_BYTES[match.group(2)]
+        if any(address < item + 4 and item < end for item in masked):
+            return f"[{match.group(1)}]{match.group(2)}=*"
+        return match.group(0)
+
+    return {tid: [STORE_RE.sub(replace, row) for row in rows] for tid, rows in threads.items()}
+
+
 def compare_logs(reference, candidate, reference_name, candidate_name):
     problems = []
     for tid in sorted(set(reference) | set(candidate)):
@@ -133,14 +246,41 @@ def compare_logs(reference, candidate, reference_name, candidate_name):
     return problems
 
 
-def run_tag(config):
-    mode, seed, dretry, iretry, swake = config
-    return f"m{mode}_s{seed}_d{dretry}_i{iretry}_w{swake}"
+# final memory from the image and the store records in log order
+def rebuild_memory(image, log_text):
+    memory = {}
+    for row in (image / "dmem.txt").read_text().splitlines():
+        fields = row.split()
+        if len(fields) == 2:
+            address, word = int(fields[0], 16), int(fields[1], 16)
+            for index in range(4):
+                memory[address + index] = (word >> (8 * index)) & 0xFF
+    for row in log_text.splitlines():
+        if " C " not in row:
+            continue
+        for address, kind, data in STORE_RE.findall(row):
+            address, data = int(address, 16), int(data, 16)
+            for index in range(STORE_BYTES[kind]):
+                memory[address + index] = (data >> (8 * index)) & 0xFF
+    return memory
 
 
-def run_label(config):
-    mode, seed, dretry, iretry, swake = config
-    return f"mode={mode} seed={seed} dretry={dretry} iretry={iretry} swake={swake}"
+def check_words(image, log_text, words):
+    memory = rebuild_memory(image, log_text)
+    problems = []
+    for address, value in words:
+        seen = sum(memory.get(address + index, 0) << (8 * index) for index in range(4))
+        if seen != value:
+            problems.append(f"word {address:08x} is {seen:08x}, expected {value:08x}")
+    return problems
+
+
+def kernel_check(log, image):
+    code, text = run([sys.executable, str(KERNEL_CHECK), str(log), str(image)])
+    if code == 0:
+        return []
+    rows = [row.strip() for row in text.splitlines() if row.strip()]
+    return ["; ".join(rows[:3]) or f"kernel check exited with {code}"]
 
 
 def last_line(text):
@@ -148,8 +288,29 @@ def last_line(text):
     return rows[-1] if rows else ""
 
 
-def run_case(case, configs, tb_bin, iss_bin):
+def reset_problems(text):
+    rows = [row for row in text.splitlines() if row.startswith("TB INFO reset at")]
+    if not rows:
+        return ["no reset was applied"]
+    fields = dict(item.split("=") for item in rows[0].split()[4:])
+    missing = [name for name, value in fields.items() if name != "cycle" and value != "1"]
+    if missing:
+        return [f"reset at cycle {fields.get('cycle')} without {', '.join(missing)}"]
+    return []
+
+
+@dataclass
+class CaseRun:
+    case: str
+    run: Run
+    image: Path
+    timed_log: Path
+    output: str
+
+
+def run_case(case, runs, tb_bin, iss_bin):
     results = []
+    finished = []
     work = TB_BUILD / "run" / case.stem
     image = work / "image"
     if work.exists():
@@ -159,47 +320,212 @@ def run_case(case, configs, tb_bin, iss_bin):
     code, text = run([sys.executable, str(ASSEMBLER), str(case), "-o", str(image)],
                      log=work / "asm.out")
     if code != 0:
-        return [(case.stem, "assemble", False, f"assembler failed: {tail(text, 3).strip()}")]
+        return [(case.stem, "assemble", False, f"assembler failed: {tail(text, 3).strip()}")], []
     for name in ("imem.hex", "dmem.txt", "threads.txt", "config.txt"):
         if not (image / name).exists():
-            return [(case.stem, "assemble", False, f"assembler wrote no {name}")]
+            return [(case.stem, "assemble", False, f"assembler wrote no {name}")], []
+    config = read_config(image)
+    masked = masked_addresses(config)
+    words = expected_words(config)
+    modes = case_modes(config)
 
     iss_log = work / "iss.log"
     code, text = run([str(iss_bin), "--dir", str(image), "--log", str(iss_log)],
                      log=work / "iss.out")
     if code != 0 or not iss_log.exists():
-        return [(case.stem, "iss", False, f"ISS failed: {tail(text, 3).strip()}")]
-    iss_threads = split_threads(iss_log.read_text())
+        return [(case.stem, "iss", False, f"ISS failed: {tail(text, 3).strip()}")], []
+    iss_threads = mask_stores(split_threads(iss_log.read_text()), masked)
     if not iss_threads:
-        return [(case.stem, "iss", False, "ISS log is empty")]
+        return [(case.stem, "iss", False, "ISS log is empty")], []
+    if config.get("check"):
+        problems = kernel_check(iss_log, image)
+        results.append((case.stem, f"iss check={config['check']}", not problems,
+                        "; ".join(problems) or "kernel outputs match"))
 
     first_threads = None
     first_label = None
-    for config in configs:
-        tag = run_tag(config)
-        label = run_label(config)
-        mode, seed, dretry, iretry, swake = config
+    for config_run in [item for item in runs if item.mode in modes]:
+        tag = config_run.tag
+        label = config_run.label
         rtl_log = work / f"rtl_{tag}.log"
-        cmd = [str(tb_bin), f"+dir={image}", f"+log={rtl_log}", f"+mode={mode}", f"+seed={seed}",
-               f"+dretry={dretry}", f"+iretry={iretry}", f"+swake={swake}"]
+        timed_log = work / f"rtl_{tag}.tlog"
+        cmd = [str(tb_bin), f"+dir={image}", f"+log={rtl_log}", f"+tlog={timed_log}"]
+        cmd += config_run.plusargs()
         code, text = run(cmd, log=work / f"rtl_{tag}.out")
         verdict = last_line(text) if code is not None else text
         if not verdict.startswith("TB PASS"):
             results.append((case.stem, label, False, verdict or f"testbench exited with {code}"))
             continue
-        rtl_threads = split_threads(rtl_log.read_text()) if rtl_log.exists() else {}
+        log_text = rtl_log.read_text() if rtl_log.exists() else ""
+        rtl_threads = mask_stores(split_threads(log_text), masked)
         problems = compare_logs(iss_threads, rtl_threads, "iss", "rtl")
-        if first_threads is None:
+        if config_run.reset_at:
+            problems = reset_problems(text) + problems
+        elif first_threads is None:
             first_threads = rtl_threads
             first_label = label
         else:
             problems += compare_logs(first_threads, rtl_threads, f"[{first_label}]", "this run")
+        if config.get("check"):
+            problems += kernel_check(rtl_log, image)
+        if words:
+            problems += check_words(image, log_text, words)
         cycles = verdict.split("cycles=")[-1] if "cycles=" in verdict else "?"
         if problems:
             results.append((case.stem, label, False, "; ".join(problems)))
         else:
             results.append((case.stem, label, True, f"cycles={cycles}"))
-    return results
+            finished.append(CaseRun(case.stem, config_run, image, timed_log, text))
+    return results, finished
+
+
+# measurements from the timed logs
+
+TIMED_RE = re.compile(r"(\d+) T(\d+) ([0-9a-f]{8}) ([CX]) ")
+EVENT_RE = re.compile(r"(\d+) (retry|error) T(\d+) ")
+
+# 16x16 products per instruction of the multiplying XU operations
+XU_MACS = {16: 4, 17: 4, 18: 4, 22: 4, 23: 2}
+
+
+def read_timed(path):
+    records = []
+    events = []
+    for row in Path(path).read_text().splitlines():
+        match = TIMED_RE.match(row)
+        if match:
+            records.append((int(match.group(1)), int(match.group(2)), int(match.group(3), 16),
+                            match.group(4) == "X"))
+            continue
+        match = EVENT_RE.match(row)
+        if match:
+            events.append((int(match.group(1)), int(match.group(3))))
+    return records, events
+
+
+def packet_macs(image):
+    words = [int(row, 16) for row in (image / "imem.hex").read_text().split()]
+    cache = {}
+
+    def macs(pc):
+        if pc not in cache:
+            count = 0
+            for index in range(4):
+                slot = pc // 4 + index
+                word = words[slot] if slot < len(words) else 0
+                parse = word >> 30
+                if parse != 0 and (word >> 26) & 3 == 3:
+                    count += XU_MACS.get((word >> 20) & 0x3F, 0)
+                if parse in (0, 2):
+                    break
+            cache[pc] = count
+        return cache[pc]
+
+    return macs
+
+
+def info_value(text, key):
+    match = re.search(rf"\b{key}=(\d+)", text)
+    return int(match.group(1)) if match else None
+
+
+def measure_mac(item):
+    records, _ = read_timed(item.timed_log)
+    macs = packet_macs(item.image)
+    mac_records = [(cycle, macs(pc)) for cycle, tid, pc, exc in records if not exc and macs(pc)]
+    if not mac_records:
+        return None, "no MAC packet in the trace", False
+    first = mac_records[0][0]
+    last = mac_records[-1][0]
+    total = sum(count for _, count in mac_records)
+    window = last - first + 1
+    value = total / (8 * window)
+    counter = info_value(item.output, "macs")
+    bank_retries = info_value(item.output, "bank_retries")
+    lock_retries = info_value(item.output, "lock_retries")
+    how = (f"{total} MACs of {len(mac_records)} committed MAC packets counted from the trace, "
+           f"over the {window} cycles from the first to the last MAC packet commit of the four "
+           f"threads, {MAC_CASE} in interleaved mode without injection, MACS counter {counter}, "
+           f"bank conflict retries {bank_retries}, lock retries {lock_retries}")
+    passed = value >= MAC_TARGET and bank_retries == 0 and counter == total
+    return f"{100 * value:.1f}%", how, passed
+
+
+def packets_per_cycle(item):
+    records, _ = read_timed(item.timed_log)
+    times = [cycle for cycle, tid, pc, exc in records]
+    if len(times) < 2:
+        return None, 0
+    return (len(times) - 1) / (times[-1] - times[0]), len(times)
+
+
+def measure_dynamic(items):
+    by_mode = {item.run.mode: item for item in items}
+    if set(by_mode) != {0, 1}:
+        return None, "a run of each mode is needed", False
+    rate0, count0 = packets_per_cycle(by_mode[0])
+    rate1, count1 = packets_per_cycle(by_mode[1])
+    if not rate0 or not rate1:
+        return None, "too few records", False
+    value = rate1 / rate0
+    how = (f"{DYN_CASE}, one thread, packets per cycle between its first and last commit: "
+           f"dynamic {rate1:.4f} over {count1} packets, interleaved {rate0:.4f} over {count0}")
+    return f"{value:.3f}", how, value >= DYN_TARGET
+
+
+# intervals between consecutive records of thread 0, without those that hold a retried or
+# faulted access of thread 0 or that start or end at an exception record
+def reserved_intervals(item):
+    records, events = read_timed(item.timed_log)
+    times = [(cycle, exc) for cycle, tid, pc, exc in records if tid == 0]
+    stalls = sorted(cycle for cycle, tid in events if tid == 0)
+    kept = []
+    excluded = 0
+    for (start, start_exc), (end, end_exc) in zip(times, times[1:]):
+        if start_exc or end_exc or any(start <= cycle < end for cycle in stalls):
+            excluded += 1
+        else:
+            kept.append(end - start)
+    return kept, excluded
+
+
+def measure_reserved(items):
+    worst = 0
+    counts = []
+    for item in sorted(items, key=lambda entry: entry.run.mode):
+        kept, excluded = reserved_intervals(item)
+        if not kept:
+            return None, f"no interval of thread 0 in mode {item.run.mode}", False
+        worst = max(worst, max(kept))
+        counts.append(f"mode {item.run.mode}: {len(kept)} intervals, {excluded} excluded, "
+                      f"longest {max(kept)}")
+    if len(counts) != 2:
+        return None, "a run of each mode is needed", False
+    how = (f"{RESV_CASE}, longest interval between consecutive commits of reserved thread 0 "
+           f"while threads 1 to 3 see 10% data and fetch retries; intervals with a retry or "
+           f"error answer to thread 0 or an exception record of thread 0 are excluded; "
+           + "; ".join(counts))
+    return str(worst), how, worst <= RESV_TARGET
+
+
+def measure(finished):
+    rows = []
+    lines = []
+
+    def pick(case, runs):
+        return [item for item in finished if item.case == case and item.run in runs]
+
+    plans = [
+        ("mac_utilization", lambda: measure_mac(pick(MAC_CASE, [MAC_RUN])[0])
+         if pick(MAC_CASE, [MAC_RUN]) else (None, f"no passing {MAC_CASE} run", False)),
+        ("dynamic_speedup", lambda: measure_dynamic(pick(DYN_CASE, DYN_RUNS))),
+        ("reservation_interval", lambda: measure_reserved(pick(RESV_CASE, RESV_RUNS))),
+    ]
+    for name, plan in plans:
+        value, how, passed = plan()
+        lines.append(f"RESULT {name} {value if value is not None else 'none'} ({how})")
+        rows.append((f"measure_{name}", "target", passed, value if value is not None else how))
+    return rows, lines
 
 
 def run_unit(seeds, jobs):
@@ -244,27 +570,57 @@ def selected(name, filters):
     return not filters or any(pattern in name for pattern in filters)
 
 
+def case_runs(name, quick, measure_only):
+    if measure_only:
+        runs = []
+        if name == MAC_CASE:
+            runs.append(MAC_RUN)
+        if name == DYN_CASE:
+            runs += DYN_RUNS
+        if name == RESV_CASE:
+            runs += RESV_RUNS
+        return runs
+    if quick:
+        return list(QUICK_RUNS)
+    runs = list(FULL_RUNS)
+    if any(name.startswith(prefix) for prefix in RESET_CASES):
+        runs += RESET_RUNS
+    if name == RESV_CASE:
+        runs += RESV_RUNS
+    return runs
+
+
 def main():
+    global BUILD, TB_BUILD, ISS_BUILD
+    started = time.monotonic()
     parser = argparse.ArgumentParser()
     parser.add_argument("--quick", action="store_true", help="one run per mode, no injection")
+    parser.add_argument("--measure", action="store_true", help="only the measurement runs")
     parser.add_argument("--jobs", type=int, default=2, help="cases run in parallel")
+    parser.add_argument("--build", help="build folder (default build)")
     parser.add_argument("--tb-bin", help="use this testbench binary instead of building one")
     parser.add_argument("--iss-bin", help="use this ISS binary instead of building one")
     parser.add_argument("filters", nargs="*", help="run the cases whose names contain one of these")
     args = parser.parse_args()
+    if args.build:
+        BUILD = Path(args.build).resolve()
+        TB_BUILD = BUILD / "tb"
+        ISS_BUILD = TB_BUILD / "iss"
 
-    configs = QUICK_RUNS if args.quick else FULL_RUNS
     results = []
     try:
         require_tool("verilator")
         known = read_known_issues()
 
-        if selected("dmem_unit", args.filters):
+        if selected("dmem_unit", args.filters) and not args.measure:
             require_file(UNIT_FILES, "memory unit test file list")
             results += run_unit(UNIT_SEEDS_QUICK if args.quick else UNIT_SEEDS_FULL, args.jobs)
 
         cases = sorted(case for case in CASES.glob("*.eas") if selected(case.stem, args.filters))
-        cases += random_cases(args.quick, args.filters)
+        if args.measure:
+            cases = [case for case in cases if case.stem in MEASURE_CASES]
+        else:
+            cases += random_cases(args.quick, args.filters)
         if not cases and not results:
             raise Setup(f"no test case in {CASES} matches {args.filters or 'anything'}")
 
@@ -290,13 +646,27 @@ def main():
     for row in results:
         print(format_row(row, known))
 
+    finished = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_case, case, configs, tb_bin, iss_bin) for case in cases]
+        futures = [pool.submit(run_case, case,
+                               case_runs(case.stem, args.quick, args.measure), tb_bin, iss_bin)
+                   for case in cases]
         for future in futures:
-            rows = future.result()
+            rows, done = future.result()
             for row in rows:
                 print(format_row(row, known), flush=True)
             results += rows
+            finished += done
+
+    if args.measure or (not args.quick and not args.filters):
+        rows, lines = measure(finished)
+        for row in rows:
+            print(format_row(row, known))
+        results += rows
+        for line in lines:
+            print(line)
+        BUILD.mkdir(parents=True, exist_ok=True)
+        (BUILD / "results.txt").write_text("\n".join(lines) + "\n")
 
     passed = sum(1 for row in results if row[2])
     known_failures = sum(1 for row in results if not row[2] and row[0] in known)
@@ -304,6 +674,7 @@ def main():
     if known_failures:
         print(f"{known_failures} known")
     print(f"{passed} passed, {failed} failed")
+    print(f"total time {time.monotonic() - started:.0f} s")
     return 1 if failed else 0
 
 

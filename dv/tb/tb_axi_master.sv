@@ -30,6 +30,12 @@ module tb_axi_master
   // a transfer that has not completed after this many cycles has hung
   localparam int unsigned Timeout = 1000;
 
+  // set when a reset cuts a transfer short, cleared by the caller
+  bit aborted = 0;
+
+  // the next transfer starts without a random delay
+  bit no_delay = 0;
+
   initial begin
     awvalid_o = 1'b0;
     awaddr_o  = '0;
@@ -51,15 +57,25 @@ module tb_axi_master
     endcase
   endfunction
 
+  function automatic void abort();
+    awvalid_o <= 1'b0;
+    wvalid_o  <= 1'b0;
+    bready_o  <= 1'b0;
+    arvalid_o <= 1'b0;
+    rready_o  <= 1'b0;
+    aborted = 1;
+  endfunction
+
   // address and data go out on their own random delays
   task automatic write(logic [AxiAddrW-1:0] addr, logic [31:0] data, logic [1:0] expect_resp,
                        logic [3:0] strb = 4'hf);
-    int unsigned aw_delay = pick(0, 2);
-    int unsigned w_delay = pick(0, 2);
+    int unsigned aw_delay = no_delay ? 0 : pick(0, 2);
+    int unsigned w_delay = no_delay ? 0 : pick(0, 2);
     bit aw_done = 0;
     bit w_done = 0;
     int unsigned waited = 0;
 
+    no_delay = 0;
     if (!rst_ni) tb_error($sformatf("axi: write of %03h during reset", addr));
     while (!(aw_done && w_done)) begin
       if (!aw_done && waited >= aw_delay) begin
@@ -72,6 +88,10 @@ module tb_axi_master
         wstrb_o  <= strb;
       end
       @(posedge clk_i);
+      if (!rst_ni) begin
+        abort();
+        return;
+      end
       if (awvalid_o && awready_i) begin
         aw_done = 1;
         awvalid_o <= 1'b0;
@@ -95,8 +115,12 @@ module tb_axi_master
     do begin
       @(posedge clk_i);
       waited++;
-    end while (!bvalid_i && waited <= Timeout);
+    end while (!bvalid_i && rst_ni && waited <= Timeout);
     bready_o <= 1'b0;
+    if (!rst_ni) begin
+      abort();
+      return;
+    end
     if (!bvalid_i) begin
       tb_error($sformatf("axi: no write response for %03h", addr));
     end else if (bresp_i !== expect_resp) begin
@@ -119,14 +143,20 @@ module tb_axi_master
     int unsigned waited = 0;
 
     if (!rst_ni) tb_error($sformatf("axi: read of %03h during reset", addr));
-    repeat (pick(0, 2)) @(posedge clk_i);
+    if (!no_delay) repeat (pick(0, 2)) @(posedge clk_i);
+    no_delay  = 0;
     arvalid_o <= 1'b1;
     araddr_o  <= addr;
     do begin
       @(posedge clk_i);
       waited++;
-    end while (!arready_i && waited <= Timeout);
+    end while (!arready_i && rst_ni && waited <= Timeout);
     arvalid_o <= 1'b0;
+    if (!rst_ni) begin
+      abort();
+      data = 'x;
+      return;
+    end
     if (!arready_i) begin
       tb_error($sformatf("axi: read of %03h not accepted", addr));
       data = 'x;
@@ -138,9 +168,13 @@ module tb_axi_master
     do begin
       @(posedge clk_i);
       waited++;
-    end while (!rvalid_i && waited <= Timeout);
+    end while (!rvalid_i && rst_ni && waited <= Timeout);
     rready_o <= 1'b0;
     data = rdata_i;
+    if (!rst_ni) begin
+      abort();
+      return;
+    end
     if (!rvalid_i) begin
       tb_error($sformatf("axi: no read response for %03h", addr));
     end else if (rresp_i !== expect_resp) begin

@@ -15,6 +15,7 @@ module tb_dmem
   // injection settings
   int unsigned                  retry_pct = 0;
   int unsigned                  spurious_pct = 0;
+  logic        [MaxThreads-1:0] inject_mask = '1;
   int unsigned                  fill_min = 4;
   int unsigned                  fill_max = 40;
 
@@ -343,7 +344,7 @@ module tb_dmem
 
     // random retries
     for (int p = 0; p < NumPorts; p++) begin
-      if (!decided[p] && chance(retry_pct)) begin
+      if (!decided[p] && inject_mask[req[p].tid] && chance(retry_pct)) begin
         code[p] = RSP_RETRY;
         decided[p] = 1;
         stat_random_retries++;
@@ -419,6 +420,10 @@ module tb_dmem
     for (int p = 0; p < NumPorts; p++) rsp[p].code = code[p];
   endfunction
 
+  function automatic int unsigned fills_pending();
+    return fill_line_q.size();
+  endfunction
+
   function automatic void forget_all();
     for (int b = 0; b < NumBanks; b++) begin
       lock_valid[b]   = 1'b0;
@@ -487,7 +492,7 @@ module tb_dmem
 
       wakes = due_wakes(now);
       for (int t = 0; t < MaxThreads; t++) begin
-        if (chance(spurious_pct)) wakes[t] = 1'b1;
+        if (inject_mask[t] && chance(spurious_pct)) wakes[t] = 1'b1;
       end
       stat_wakes += $countones(wakes);
 

@@ -26,18 +26,25 @@ module tb_eel_core
   localparam logic [1:0] RespSlvErr = 2'd2;
   localparam logic [1:0] RespDecErr = 2'd3;
   localparam logic [31:0] CtrlStart = 32'h1;
+  localparam logic [31:0] SchedResvEn = 32'h2;
 
   // cycles left for the trace of the last packets after every thread waits
   localparam int unsigned DrainCycles = 16;
+
+  // cycles to wait after +reset_at for traffic to line up
+  localparam int unsigned ResetWindow = 4000;
 
   logic                         clk;
   logic                         rst_n;
 
   imem_req_t                    imem_req;
   imem_rsp_t                    imem_rsp;
+  imem_rsp_t                    imem_rsp_model;
   dmem_req_t   [  NumPorts-1:0] dmem_req;
   dmem_rsp_t   [  NumPorts-1:0] dmem_rsp;
+  dmem_rsp_t   [  NumPorts-1:0] dmem_rsp_model;
   logic        [MaxThreads-1:0] dmem_wake;
+  logic        [MaxThreads-1:0] dmem_wake_model;
   logic        [    NumIrq-1:0] irq;
   trace_t                       trace;
 
@@ -68,6 +75,12 @@ module tb_eel_core
   int unsigned                  iretry = 0;
   int unsigned                  spurious = 0;
   longint                       max_cycles = 0;
+  string                        timed_log_path = "";
+  int                           resv = -1;
+  int unsigned                  inject_threads = 32'hf;
+  longint                       reset_at = 0;
+  bit                           stale_rsp = 0;
+  logic        [          31:0] sched_value;
 
   bit                           start_thread   [MaxThreads];
   logic        [          31:0] start_pc       [MaxThreads];
@@ -76,6 +89,15 @@ module tb_eel_core
   longint                       run_start;
   bit                           finished;
   bit                           passed;
+
+  // mid-run reset
+  bit                           reset_hit = 0;
+  bit                           reset_armed = 0;
+
+  // stale responses
+  imem_rsp_t                    stale_imem;
+  dmem_rsp_t   [  NumPorts-1:0] stale_dmem;
+  logic                         stale_now;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -118,15 +140,15 @@ module tb_eel_core
       .clk_i (clk),
       .rst_ni(rst_n),
       .req_i (imem_req),
-      .rsp_o (imem_rsp)
+      .rsp_o (imem_rsp_model)
   );
 
   tb_dmem u_dmem (
       .clk_i (clk),
       .rst_ni(rst_n),
       .req_i (dmem_req),
-      .rsp_o (dmem_rsp),
-      .wake_o(dmem_wake)
+      .rsp_o (dmem_rsp_model),
+      .wake_o(dmem_wake_model)
   );
 
   tb_axi_master u_axi (
@@ -156,6 +178,7 @@ module tb_eel_core
   ) u_trace (
       .clk_i  (clk),
       .rst_ni (rst_n),
+      .cycle_i(cycle),
       .trace_i(trace)
   );
 
@@ -183,6 +206,44 @@ module tb_eel_core
       .trace_i   (trace)
   );
 
+  // stale traffic is driven only while reset is low, because after reset the memory answers
+  // no request from before it
+  always @(posedge clk) begin
+    stale_imem.valid <= 1'b1;
+    stale_imem.code  <= RSP_OK;
+    stale_imem.data  <= {$urandom, $urandom, $urandom, $urandom};
+    for (int p = 0; p < NumPorts; p++) begin
+      stale_dmem[p].valid <= 1'b1;
+      stale_dmem[p].code  <= rsp_code_e'($urandom % 3);
+      stale_dmem[p].rdata <= {$urandom, $urandom};
+    end
+  end
+
+  assign stale_now = stale_rsp && !rst_n;
+  assign imem_rsp  = stale_now ? stale_imem : imem_rsp_model;
+  assign dmem_rsp  = stale_now ? stale_dmem : dmem_rsp_model;
+  assign dmem_wake = stale_now ? '1 : dmem_wake_model;
+
+  // data retries in the timed log
+  dmem_req_t [NumPorts-1:0] req_stage1_q;
+  dmem_req_t [NumPorts-1:0] req_stage2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_stage1_q <= '0;
+      req_stage2_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (req_stage2_q[p].valid && dmem_rsp[p].valid && dmem_rsp[p].code != RSP_OK) begin
+          u_trace.note($sformatf("%s T%0d port%0d", dmem_rsp[p].code == RSP_RETRY ? "retry" : "error",
+                                 req_stage2_q[p].tid, p));
+        end
+      end
+      req_stage1_q <= dmem_req;
+      req_stage2_q <= req_stage1_q;
+    end
+  end
+
   // image files
 
   task automatic read_config(string path);
@@ -209,9 +270,15 @@ module tb_eel_core
       key   = line.substr(0, split - 1);
       value = line.substr(split + 1, line.len() - 1);
       if (key == "max_cycles" && max_cycles == 0) max_cycles = longint'(value.atoi());
+      if (key == "resv" && resv < 0) resv = value.atoi();
     end
     $fclose(fd);
   endtask
+
+  function automatic void open_logs();
+    u_trace.open(log_path);
+    if (timed_log_path != "") u_trace.open_timed(timed_log_path);
+  endfunction
 
   task automatic read_threads(string path);
     int fd;
@@ -246,41 +313,85 @@ module tb_eel_core
     bit all_waiting;
     bit any_started = 0;
 
+    if (stale_rsp) u_axi.no_delay = 1;
     u_axi.read(RegId, value, RespOkay);
     if (value !== CoreId) tb_error($sformatf("ID reads %08h", value));
 
-    u_axi.write(RegSched, 32'(mode), RespOkay);
+    u_axi.write(RegSched, sched_value, RespOkay);
     u_axi.read(RegSched, value, RespOkay);
-    if (value !== 32'(mode)) tb_error($sformatf("SCHED reads %08h after writing %0d", value, mode));
+    if (value !== sched_value) begin
+      tb_error($sformatf("SCHED reads %08h after writing %08h", value, sched_value));
+    end
 
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (!start_thread[t]) continue;
+      if (!start_thread[t] || reset_hit) continue;
       any_started = 1;
       u_axi.write(thread_reg(tid_t'(t), ThreadPc), start_pc[t], RespOkay);
       u_axi.write(thread_reg(tid_t'(t), ThreadCtrl), CtrlStart, RespOkay);
     end
     if (!any_started) tb_error("no thread to start");
+    if (reset_hit) return;
 
     check_axi_errors();
 
     do begin
       all_waiting = 1;
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (!start_thread[t]) continue;
+        if (!start_thread[t] || reset_hit) continue;
         u_axi.read(thread_reg(tid_t'(t), ThreadState), value, RespOkay);
         if (value[1:0] != TS_WAITING) all_waiting = 0;
       end
-    end while (!all_waiting && error_count == 0);
+    end while (!all_waiting && !reset_hit && error_count == 0);
   endtask
+
+  // the first AXI transfer is driven in the first cycle after the release
+  task automatic release_reset();
+    @(posedge clk);
+    rst_n <= 1'b1;
+    #1;
+    run_start = cycle;
+  endtask
+
+  // a reset in mid-traffic, asserted between clock edges
+  function automatic bit data_in_flight();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (dmem_req[p].valid || u_dmem.stage_q[p].valid || dmem_rsp_model[p].valid) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit axi_in_flight();
+    return awvalid || wvalid || bready || arvalid || rready;
+  endfunction
+
+  initial begin
+    wait (reset_armed);
+    while (cycle - run_start < reset_at && reset_armed) @(posedge clk);
+    for (int unsigned i = 0; i < ResetWindow && reset_armed; i++) begin
+      if (data_in_flight() && u_dmem.fills_pending() > 0 && axi_in_flight()) break;
+      @(posedge clk);
+    end
+    if (reset_armed) begin
+      $display("TB INFO reset at cycle=%0d data_in_flight=%0b l2_waiting=%0b axi_in_flight=%0b",
+               cycle - run_start, data_in_flight(), u_dmem.fills_pending() > 0, axi_in_flight());
+      #2;
+    end
+    if (reset_armed) begin
+      rst_n = 1'b0;
+      reset_hit = 1;
+      reset_armed = 0;
+      u_trace.close();
+    end
+  end
 
   // error responses, sent while the started threads run
   task automatic check_axi_errors();
     logic [31:0] value;
     u_axi.read(RegUnmapped, value, RespDecErr);
     u_axi.read(ThreadBase + ThreadStride * AxiAddrW'(NUM_THREADS) + ThreadState, value, RespDecErr);
-    u_axi.write(RegSched, 32'(mode ^ 1), RespSlvErr, 4'h3);
+    u_axi.write(RegSched, sched_value ^ 32'h1, RespSlvErr, 4'h3);
     u_axi.read(RegSched, value, RespOkay);
-    if (value !== 32'(mode))
+    if (value !== sched_value)
       tb_error($sformatf("SCHED reads %08h after a partial-strobe write", value));
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!start_thread[t]) continue;
@@ -337,6 +448,11 @@ module tb_eel_core
     void'($value$plusargs("iretry=%d", iretry));
     void'($value$plusargs("swake=%d", spurious));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("tlog=%s", timed_log_path));
+    void'($value$plusargs("resv=%d", resv));
+    void'($value$plusargs("inject_threads=%h", inject_threads));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("stale_rsp=%d", stale_rsp));
     void'($urandom(seed));
 
     if (mode > 1) tb_error($sformatf("+mode=%0d is not 0 or 1", mode));
@@ -348,22 +464,45 @@ module tb_eel_core
       u_imem.load({image_dir, "/imem.hex"});
       u_dmem.clear();
       u_dmem.load({image_dir, "/dmem.txt"});
-      u_trace.open(log_path);
+      open_logs();
       if (max_cycles <= 0) tb_error("no max_cycles in config.txt or plusargs");
     end
+    if (resv >= int'(NUM_THREADS)) tb_error($sformatf("reserved thread %0d does not exist", resv));
+    sched_value = 32'(mode);
+    if (resv >= 0) sched_value = sched_value | SchedResvEn | (32'(resv) << 2);
 
     u_imem.retry_pct = iretry;
+    u_imem.inject_mask = MaxThreads'(inject_threads);
     u_dmem.retry_pct = dretry;
     u_dmem.spurious_pct = spurious;
+    u_dmem.inject_mask = MaxThreads'(inject_threads);
     $display("TB INFO dir=%s mode=%0d seed=%0d dretry=%0d iretry=%0d swake=%0d max_cycles=%0d",
              image_dir, mode, seed, dretry, iretry, spurious, max_cycles);
+    $display("TB INFO sched=%08h inject_threads=%0h reset_at=%0d stale_rsp=%0d", sched_value,
+             inject_threads, reset_at, stale_rsp);
 
     if (error_count == 0) begin
       repeat (pick(2, 20)) @(posedge clk);
-      rst_n <= 1'b1;
-      @(posedge clk);
-      run_start = cycle;
+      release_reset();
+      reset_armed = reset_at > 0;
       run_threads();
+      reset_armed = 0;
+    end
+
+    // the memories keep their contents over reset, so the image is loaded again
+    if (reset_hit && error_count == 0) begin
+      $display("TB INFO records before reset T0=%0d T1=%0d T2=%0d T3=%0d", u_trace.records[0],
+               u_trace.records[1], u_trace.records[2], u_trace.records[3]);
+      repeat (pick(2, 6)) @(posedge clk);
+      u_dmem.clear();
+      u_dmem.load({image_dir, "/dmem.txt"});
+      open_logs();
+      u_axi.aborted = 0;
+      reset_hit = 0;
+      release_reset();
+      run_threads();
+    end else if (reset_at > 0 && error_count == 0) begin
+      tb_error($sformatf("the threads finished before the reset at cycle %0d", reset_at));
     end
 
     if (error_count == 0) begin

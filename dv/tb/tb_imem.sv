@@ -13,6 +13,7 @@ module tb_imem
   logic [31:0] words[ImemWords];
 
   int unsigned retry_pct = 0;
+  logic [MaxThreads-1:0] inject_mask = '1;
 
   int unsigned stat_requests;
   int unsigned stat_retries;
@@ -33,7 +34,7 @@ module tb_imem
     if (req.addr >= ImemBytes) begin
       rsp.code = RSP_ERROR;
       stat_errors++;
-    end else if (chance(retry_pct)) begin
+    end else if (inject_mask[req.tid] && chance(retry_pct)) begin
       rsp.code = RSP_RETRY;
       stat_retries++;
     end else begin

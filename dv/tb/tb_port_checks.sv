@@ -58,17 +58,33 @@ module tb_port_checks
   endfunction
 
   // quiet during reset
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      if (imem_req_i.valid !== 1'b0) tb_error("ports: fetch request during reset");
-      if (dmem_req_i[0].valid !== 1'b0 || dmem_req_i[1].valid !== 1'b0) begin
-        tb_error("ports: data request during reset");
-      end
-      if (awready_i !== 1'b0 || wready_i !== 1'b0 || arready_i !== 1'b0) begin
-        tb_error("ports: an AXI ready is high during reset");
-      end
-    end
-  end
+  function automatic bit quiet(imem_req_t imem_req, dmem_req_t [NumPorts-1:0] dmem_req,
+                               logic awready, logic wready, logic arready);
+    return imem_req.valid === 1'b0 && dmem_req[0].valid === 1'b0 &&
+        dmem_req[1].valid === 1'b0 && awready === 1'b0 && wready === 1'b0 && arready === 1'b0;
+  endfunction
+
+  reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |-> quiet(
+      imem_req_i, dmem_req_i, awready_i, wready_i, arready_i
+  ))
+  else
+    tb_error($sformatf(
+             "ports: during reset fetch=%0b data=%0b%0b awready=%0b wready=%0b arready=%0b",
+             imem_req_i.valid,
+             dmem_req_i[0].valid,
+             dmem_req_i[1].valid,
+             awready_i,
+             wready_i,
+             arready_i
+             ));
+
+  // reset is asserted between edges, so the outputs are also sampled mid-cycle
+  reset_quiet_mid_cycle :
+  assert property (@(negedge clk_i) !rst_ni |-> quiet(
+      imem_req_i, dmem_req_i, awready_i, wready_i, arready_i
+  ))
+  else tb_error("ports: a request or an AXI ready is high in the middle of a reset cycle");
 
   // fetch requests
   imem_valid_known :

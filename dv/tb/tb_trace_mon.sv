@@ -6,10 +6,12 @@ module tb_trace_mon
 ) (
     input logic   clk_i,
     input logic   rst_ni,
+    input longint cycle_i,
     input trace_t trace_i
 );
 
   int fd = 0;
+  int timed_fd = 0;
   int unsigned records[MaxThreads];
 
   function automatic void open(string path);
@@ -18,9 +20,21 @@ module tb_trace_mon
     foreach (records[t]) records[t] = 0;
   endfunction
 
+  // the same records, each led by its cycle, for the measurements
+  function automatic void open_timed(string path);
+    timed_fd = $fopen(path, "w");
+    if (timed_fd == 0) tb_error($sformatf("trace: cannot open %s", path));
+  endfunction
+
+  function automatic void note(string text);
+    if (timed_fd != 0) $fdisplay(timed_fd, "%0d %s", cycle_i, text);
+  endfunction
+
   function automatic void close();
     if (fd != 0) $fclose(fd);
+    if (timed_fd != 0) $fclose(timed_fd);
     fd = 0;
+    timed_fd = 0;
   endfunction
 
   function automatic string reg_name(reg_id_t id);
@@ -130,8 +144,10 @@ module tb_trace_mon
       if (int'(trace_i.tid) >= NUM_THREADS) begin
         tb_error($sformatf("trace: record of thread %0d", trace_i.tid));
       end else begin
+        automatic string line = format_record(trace_i);
         records[trace_i.tid]++;
-        if (fd != 0) $fdisplay(fd, "%s", format_record(trace_i));
+        if (fd != 0) $fdisplay(fd, "%s", line);
+        if (timed_fd != 0) $fdisplay(timed_fd, "%0d %s", cycle_i, line);
       end
     end
   end
