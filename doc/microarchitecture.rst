@@ -225,10 +225,27 @@ Memops
 
 A memop packet has one access. Its first pass issues only in the thread's own
 turn and sends a lock-read in E2. Exactly four cycles later, in the thread's
-next own turn, ``eel_sched`` inserts the write micro-op (``mwr``), which takes
-the loaded data from the W bypass, computes the new value in E1 and sends the
-write-unlock in E2, so the lock is held from one E2 to the next. The write
-micro-op is removed with the younger packets if the first pass is retried.
+next own turn, ``eel_sched`` inserts the write micro-op (``mwr``), which
+computes the new value in E1 and sends the write-unlock in E2, so the lock is
+held from one E2 to the next. The write micro-op is removed with the younger
+packets if the first pass parks or faults.
+
+The write micro-op is a ``pkt_t`` with ``mwr`` set, the memop slot's micro-op
+and empty scoreboard masks. It is issued while the first pass is in E3, takes
+the turn without a ready check and pops nothing from fetch. The thread issues
+nothing else between the two passes, and a redirect does not remove the write
+micro-op. ``eel_du`` reads no register for it. The data of an OK lock-read is
+registered in W together with the address and the operand (rt or the
+zero-extended u5) carried from the first pass, and the write micro-op uses
+them in E1 of the next cycle. A write pass whose first pass sent no lock-read
+(a packet on a wrong path) sends nothing.
+
+The first pass commits the packet's registers, PC and loop counts in W. Its
+trace record is held and sent at the write micro-op's W with the write-unlock
+merged into ``st``, so a memop packet has one record. The write micro-op
+commits nothing else, never redirects and never parks or faults. A step or a
+wait of a memop packet ends at the write micro-op's W. The write micro-op is
+not counted in ISSUED, and a cycle in which it issues is not counted in EMPTY.
 
 To bound starvation, a new memop first pass is held while another thread has
 been woken and has not re-issued its parked packet. The hold rests on these

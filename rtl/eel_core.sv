@@ -85,6 +85,17 @@ module eel_core
   trace_st_t [NumPorts-1:0]             st_w;
   rf_trace_t                            rf_trace;
 
+  // interrupts and debug
+  irq_req_t [MaxThreads-1:0]            irq_req;
+  logic [MaxThreads-1:0]                irq_ie;
+  logic [MaxThreads-1:0][31:0]          evb;
+  logic [MaxThreads-1:0][3:0][31:0]     run_loop;
+  logic [MaxThreads-1:0]                vec_sel;
+  logic                                 vec_ready;
+  vec_issue_t                           vec_issue;
+  dbg_req_t                             dbg_req;
+  dbg_rsp_t                             dbg_rsp;
+
   // performance events
   logic                                 perf_issue;
   tid_t                                 perf_issue_tid;
@@ -105,7 +116,11 @@ module eel_core
     .pop_valid_i(pop_valid),
     .pop_tid_i(pop_tid),
     .head_valid_o(head_valid),
-    .head_pkt_o(head_pkt)
+    .head_pkt_o(head_pkt),
+    .evb_i(evb),
+    .run_i(run_loop),
+    .vec_sel_i(vec_sel),
+    .vec_ready_o(vec_ready)
   );
 
   eel_sched #(
@@ -129,7 +144,13 @@ module eel_core
     .abandon_o(abandon),
     .perf_issue_o(perf_issue),
     .perf_issue_tid_o(perf_issue_tid),
-    .perf_empty_o(perf_empty)
+    .perf_empty_o(perf_empty),
+    .irq_req_i(irq_req),
+    .irq_ie_i(irq_ie),
+    .vec_sel_o(vec_sel),
+    .vec_issue_o(vec_issue),
+    .dbg_i(dbg_req),
+    .vec_ready_i(vec_ready)
   );
 
   eel_regfile #(
@@ -182,6 +203,7 @@ module eel_core
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .r_uop_i(r_pkt.uop[SlotD0+p]),
+      .r_mwr_i(r_pkt.mwr),
       .pipe_i(pipe),
       .opnd_i(opnd[SlotD0+p]),
       .preds_i(preds),
@@ -233,11 +255,17 @@ module eel_core
     .sched_wr_data_o(sched_wr_data),
     .rf_trace_i(rf_trace),
     .st_w_i(st_w),
-    .trace_o(trace_o)
+    .trace_o(trace_o),
+    .vec_issue_i(vec_issue),
+    .irq_ie_o(irq_ie),
+    .evb_o(evb),
+    .run_o(run_loop),
+    .dbg_rsp_o(dbg_rsp)
   );
 
   eel_ctl #(
-    .NUM_THREADS(NUM_THREADS)
+    .NUM_THREADS(NUM_THREADS),
+    .NUM_GPRS(NUM_GPRS)
   ) u_ctl (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -259,6 +287,9 @@ module eel_core
     .s_axi_rdata_o(s_axi_rdata_o),
     .s_axi_rresp_o(s_axi_rresp_o),
     .irq_i(irq_i),
+    .irq_req_o(irq_req),
+    .dbg_req_o(dbg_req),
+    .dbg_rsp_i(dbg_rsp),
     .run_ctl_o(run_ctl),
     .sched_cfg_o(sched_cfg),
     .sched_wr_valid_i(sched_wr_valid),

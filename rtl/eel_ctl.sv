@@ -1,7 +1,8 @@
 module eel_ctl
   import eel_pkg::*;
 #(
-  parameter int unsigned NUM_THREADS = 4
+  parameter int unsigned NUM_THREADS = 4,
+  parameter int unsigned NUM_GPRS = 32
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
@@ -25,6 +26,10 @@ module eel_ctl
   output logic [1:0]                    s_axi_rresp_o,
 
   input  logic [NumIrq-1:0]             irq_i,
+  output irq_req_t [MaxThreads-1:0]     irq_req_o,
+
+  output dbg_req_t                      dbg_req_o,
+  input  dbg_rsp_t                      dbg_rsp_i,
 
   output run_ctl_t                      run_ctl_o,
   output sched_cfg_t                    sched_cfg_o,
@@ -67,10 +72,20 @@ module eel_ctl
   localparam logic [8:0] ThrState = 9'h004;
   localparam logic [8:0] ThrPc = 9'h008;
 
+  // control registers that the debug window cannot write
+  localparam logic [4:0] NumCrs = 5'd19;
+
   typedef struct packed {
     logic [3:0] prio;
     tid_t       target;
   } irq_cfg_t;
+
+  // a larger key wins, and the inverted line number gives ties to the lower line
+  typedef struct packed {
+    logic                valid;
+    logic [3:0]          prio;
+    logic [IrqLineW-1:0] line_n;
+  } irq_key_t;
 
   typedef enum logic [1:0] {
     DEC_NONE,
@@ -125,6 +140,19 @@ module eel_ctl
   logic [31:0]                 pc_wr_data_q;
   logic                        perf_clear;
   logic                        sched_axi_wr;
+  irq_req_t [MaxThreads-1:0]   irq_req_q;
+
+  // read decode
+  region_e                     rd_region;
+  tid_t                        rd_tid;
+  logic [8:0]                  rd_offset;
+  logic                        rd_window;
+
+  // debug window
+  dbg_req_t                    dbg_q;
+  logic                        dbg_wr_start;
+  logic                        dbg_rd_start;
+  logic                        dbg_done;
 
   // no transfer is accepted while the logic is in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -136,8 +164,8 @@ module eel_ctl
   end
 
   // write address and data
-  assign s_axi_awready_o = active_q && !aw_held_q && !bvalid_q;
-  assign s_axi_wready_o = active_q && !w_held_q && !bvalid_q;
+  assign s_axi_awready_o = active_q && !aw_held_q && !bvalid_q && !dbg_q.valid;
+  assign s_axi_wready_o = active_q && !w_held_q && !bvalid_q && !dbg_q.valid;
   assign aw_take = s_axi_awvalid_i && s_axi_awready_o;
   assign w_take = s_axi_wvalid_i && s_axi_wready_o;
 
@@ -159,8 +187,11 @@ module eel_ctl
       if (wr_fire) begin
         aw_held_q <= 1'b0;
         w_held_q  <= 1'b0;
-        bvalid_q  <= 1'b1;
+        bvalid_q  <= !dbg_wr_start;
         bresp_q   <= wr_resp;
+      end else if (dbg_done && dbg_q.write) begin
+        bvalid_q <= 1'b1;
+        bresp_q  <= RespOkay;
       end else begin
         if (aw_take) begin
           aw_held_q <= 1'b1;
@@ -198,6 +229,22 @@ module eel_ctl
     return TidW'(block - 3'd2);
   endfunction
 
+  // R[n] below NUM_GPRS and C0 to C18
+  function automatic logic window_known(input logic [8:0] offset);
+    if (offset[1:0] != 2'b00) begin
+      return 1'b0;
+    end else if (offset >= 9'h080 && offset < 9'h100) begin
+      return 32'(offset[6:2]) < NUM_GPRS;
+    end else if (offset >= 9'h100 && offset < 9'h180) begin
+      return offset[6:2] < NumCrs;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic window_read_only(input logic cr, input logic [4:0] num);
+    return cr && (num == CR_PC || num == CR_TID);
+  endfunction
+
   // write decode
   logic                        wr_ok;
   logic                        wr_known;
@@ -227,9 +274,10 @@ module eel_ctl
       end
       DEC_THREAD: begin
         wr_known = wr_offset == ThrCtrl || wr_offset == ThrState || wr_offset == ThrPc
-                   || (wr_offset >= 9'h080 && wr_offset < 9'h180 && wr_offset[1:0] == 2'b00);
+                   || window_known(wr_offset);
         wr_ok = wr_offset == ThrCtrl
-                || (wr_offset == ThrPc && state_i[wr_tid] == TS_HALTED);
+                || ((wr_offset == ThrPc || window_known(wr_offset))
+                    && state_i[wr_tid] == TS_HALTED && !window_read_only(wr_offset[8], wr_offset[6:2]));
       end
       default: begin
         wr_known = 1'b0;
@@ -308,13 +356,22 @@ module eel_ctl
   // a thread's write and an axi write in one cycle both apply, the thread's last
   assign sched_axi_wr = wr_do && wr_addr == OffSched;
 
+  // register layout: bit 0 mode, bit 1 reservation enable, bits 3:2 reserved thread
+  function automatic sched_cfg_t sched_of(input logic [3:0] bits);
+    sched_cfg_t cfg;
+    cfg.dynamic = bits[0];
+    cfg.resv_en = bits[1];
+    cfg.resv_tid = bits[3:2];
+    return cfg;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sched_q <= '0;
     end else if (sched_wr_valid_i) begin
-      sched_q <= sched_cfg_t'(sched_wr_data_i[3:0]);
+      sched_q <= sched_of(sched_wr_data_i[3:0]);
     end else if (sched_axi_wr) begin
-      sched_q <= sched_cfg_t'(wr_data[3:0]);
+      sched_q <= sched_of(wr_data[3:0]);
     end
   end
 
@@ -339,6 +396,72 @@ module eel_ctl
       end
     end
   end
+
+  // interrupt routing
+  function automatic irq_req_t irq_best(input irq_key_t [NumIrq-1:0] keys);
+    irq_key_t [NumIrq-1:0] level;
+    level = keys;
+    for (int width = NumIrq / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        level[i] = (level[2*i] >= level[2*i+1]) ? level[2*i] : level[2*i+1];
+      end
+    end
+    return '{valid: level[0].valid, line: ~level[0].line_n};
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_req_q <= '0;
+    end else begin
+      for (int t = 0; t < MaxThreads; t++) begin
+        irq_key_t [NumIrq-1:0] keys;
+        irq_req_t              best;
+
+        for (int k = 0; k < NumIrq; k++) begin
+          keys[k].valid  = irq_raw_q[k] && irq_enable_q[k] && irq_cfg_q[k].target == tid_t'(t);
+          keys[k].prio   = irq_cfg_q[k].prio;
+          keys[k].line_n = ~IrqLineW'(k);
+        end
+        best = irq_best(keys);
+        irq_req_q[t].valid <= best.valid && t < NUM_THREADS;
+        irq_req_q[t].line  <= best.line;
+      end
+    end
+  end
+
+  assign irq_req_o = irq_req_q;
+
+  // debug accesses
+  // A window access of a halted thread is carried out by a micro-op in the
+  // thread's turn. Both channels are held off until it is done, so the thread
+  // cannot be started underneath it.
+  assign dbg_wr_start = wr_fire && wr_resp == RespOkay && wr_region == DEC_THREAD
+                        && window_known(wr_offset);
+  assign dbg_done = dbg_q.valid && dbg_rsp_i.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_q <= '0;
+    end else if (dbg_wr_start) begin
+      dbg_q.valid <= 1'b1;
+      dbg_q.tid   <= wr_tid;
+      dbg_q.write <= 1'b1;
+      dbg_q.cr    <= wr_offset[8];
+      dbg_q.num   <= wr_offset[6:2];
+      dbg_q.data  <= wr_data;
+    end else if (dbg_rd_start) begin
+      dbg_q.valid <= 1'b1;
+      dbg_q.tid   <= rd_tid;
+      dbg_q.write <= 1'b0;
+      dbg_q.cr    <= rd_offset[8];
+      dbg_q.num   <= rd_offset[6:2];
+      dbg_q.data  <= '0;
+    end else if (dbg_done) begin
+      dbg_q.valid <= 1'b0;
+    end
+  end
+
+  assign dbg_req_o = dbg_q;
 
   // performance counters
   assign perf_clear = wr_do && wr_addr == OffPerfClear && wr_data[0];
@@ -375,12 +498,9 @@ module eel_ctl
   end
 
   // read channel
-  assign s_axi_arready_o = active_q && !rvalid_q;
+  assign s_axi_arready_o = active_q && !rvalid_q && !dbg_q.valid && !wr_fire;
   assign rd_fire = s_axi_arvalid_i && s_axi_arready_o;
 
-  region_e                     rd_region;
-  tid_t                        rd_tid;
-  logic [8:0]                  rd_offset;
 
   assign rd_region = region_of(s_axi_araddr_i);
   assign rd_tid = thread_of(s_axi_araddr_i[11:9]);
@@ -389,12 +509,13 @@ module eel_ctl
   always_comb begin
     rd_data = '0;
     rd_resp = RespOkay;
+    rd_window = 1'b0;
     unique case (rd_region)
       DEC_GLOBAL: begin
         if (s_axi_araddr_i == OffId) begin
           rd_data = CoreId;
         end else if (s_axi_araddr_i == OffSched) begin
-          rd_data = {28'b0, sched_q};
+          rd_data = {28'b0, sched_q.resv_tid, sched_q.resv_en, sched_q.dynamic};
         end else if (s_axi_araddr_i == OffCycleLo) begin
           rd_data = cycle_q[31:0];
         end else if (s_axi_araddr_i == OffCycleHi) begin
@@ -439,9 +560,14 @@ module eel_ctl
           end else begin
             rd_resp = RespSlverr;
           end
-        end else if (rd_offset >= 9'h080 && rd_offset < 9'h180 && rd_offset[1:0] == 2'b00) begin
-          // the debug window has no access path yet
-          rd_resp = RespSlverr;
+        end else if (window_known(rd_offset)) begin
+          if (state_i[rd_tid] != TS_HALTED) begin
+            rd_resp = RespSlverr;
+          end else if (rd_offset[8] && rd_offset[6:2] == CR_PC) begin
+            rd_data = pc_i[rd_tid];
+          end else begin
+            rd_window = 1'b1;
+          end
         end else begin
           rd_resp = RespDecerr;
         end
@@ -460,17 +586,23 @@ module eel_ctl
       cycle_hi_q <= '0;
     end else begin
       if (rd_fire) begin
-        rvalid_q <= 1'b1;
+        rvalid_q <= !dbg_rd_start;
         rdata_q  <= rd_data;
         rresp_q  <= rd_resp;
         if (s_axi_araddr_i == OffCycleLo) begin
           cycle_hi_q <= cycle_q[63:32];
         end
+      end else if (dbg_done && !dbg_q.write) begin
+        rvalid_q <= 1'b1;
+        rdata_q  <= dbg_rsp_i.data;
+        rresp_q  <= RespOkay;
       end else if (rvalid_q && s_axi_rready_i) begin
         rvalid_q <= 1'b0;
       end
     end
   end
+
+  assign dbg_rd_start = rd_fire && rd_window;
 
   assign s_axi_rvalid_o = rvalid_q;
   assign s_axi_rdata_o = rdata_q;
@@ -481,7 +613,15 @@ module eel_ctl
   `EEL_ASSERT(CtlRvalidHeld, rvalid_q && !s_axi_rready_i |=> rvalid_q && $stable(rdata_q))
   `EEL_ASSERT(CtlNoAcceptWhileResp, bvalid_q |-> !aw_take && !w_take)
   `EEL_ASSERT(CtlRunPulse, $onehot0(run_ctl_q.start) && $onehot0(run_ctl_q.halt))
+  `EEL_ASSERT(CtlOneDebug, !(dbg_wr_start && dbg_rd_start))
+  `EEL_ASSERT(CtlDebugHalted, dbg_q.valid |-> state_i[dbg_q.tid] == TS_HALTED)
+  `EEL_ASSERT(CtlDebugNoResp, dbg_q.valid |-> !bvalid_q && !rvalid_q)
+  `EEL_ASSERT(CtlDebugRspExpected, dbg_rsp_i.valid |-> dbg_q.valid)
   `EEL_ASSERT_KNOWN(CtlBvalidKnown, s_axi_bvalid_o)
   `EEL_ASSERT_KNOWN(CtlRvalidKnown, s_axi_rvalid_o)
+
+  for (genvar t = NUM_THREADS; t < MaxThreads; t++) begin : g_absent
+    `EEL_ASSERT(CtlIrqThread, !irq_req_q[t].valid)
+  end
 
 endmodule

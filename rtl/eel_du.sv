@@ -9,6 +9,7 @@ module eel_du
   input  logic                     rst_ni,
 
   input  uop_t                     r_uop_i,
+  input  logic                     r_mwr_i,
   input  pipe_t                    pipe_i,
   input  opnd_t                    opnd_i,
   input  logic [NumPreds-1:0][7:0] preds_i,
@@ -35,7 +36,9 @@ module eel_du
 
   typedef struct packed {
     uop_class_e  cls;
+    logic        mwr;
     logic [5:0]  op;
+    logic [4:0]  aux;
     logic        b_imm;
     logic [31:0] imm;
     reg_ref_t    d;
@@ -50,21 +53,36 @@ module eel_du
   typedef struct packed {
     logic        load;
     logic        store;
+    logic        lock;
+    logic        unlock;
     logic        sent;
     logic        replay;
     logic        sign;
     mem_size_e   size;
+    memop_e      mop;
     reg_ref_t    d;
     logic [31:0] addr;
     logic [63:0] data;
   } access_t;
+
+  // lock-read answered OK, for the write pass in the next cycle
+  typedef struct packed {
+    logic        valid;
+    tid_t        tid;
+    memop_e      mop;
+    logic [31:0] addr;
+    logic [31:0] operand;
+    logic [31:0] data;
+  } locked_t;
 
   // R to E1
   du_uop_t uop_r;
   du_uop_t uop_e1_q;
 
   assign uop_r.cls = r_uop_i.cls;
+  assign uop_r.mwr = r_mwr_i;
   assign uop_r.op = r_uop_i.op;
+  assign uop_r.aux = r_uop_i.aux;
   assign uop_r.b_imm = r_uop_i.b_imm;
   assign uop_r.imm = r_uop_i.imm;
   assign uop_r.d = r_uop_i.d;
@@ -88,15 +106,15 @@ module eel_du
   logic alu_e1;
   logic mem_e1;
   logic access_e1;
+  logic write_e1;
+  logic unlock_e1;
 
   assign valid_e1 = pipe_i[StE1].valid;
-  assign alu_e1 = valid_e1 & (uop_e1_q.cls == UC_ALU);
-  assign mem_e1 = valid_e1 & (uop_e1_q.cls == UC_MEM)
+  assign alu_e1 = valid_e1 & (uop_e1_q.cls == UC_ALU) & ~uop_e1_q.mwr;
+  assign mem_e1 = valid_e1 & (uop_e1_q.cls == UC_MEM) & ~uop_e1_q.mwr
                 & (uop_e1_q.mem.load | uop_e1_q.mem.store | uop_e1_q.mem.memop);
-
-  // Memops are checked for alignment but send nothing yet. A lock-read sent
-  // without its write-unlock pass would keep the bank locked.
-  assign access_e1 = mem_e1 & (uop_e1_q.mem.load | uop_e1_q.mem.store) & en_e1_i & req_ok_e1_i;
+  assign access_e1 = mem_e1 & en_e1_i & req_ok_e1_i;
+  assign write_e1 = valid_e1 & uop_e1_q.mwr & (uop_e1_q.cls == UC_MEM) & uop_e1_q.mem.memop;
 
   // address generation
   logic [31:0] addr_e1;
@@ -160,6 +178,26 @@ module eel_du
 
   assign store_data_e1 = opnd_i.c & size_mask_e1;
 
+  // memop write pass
+  locked_t     locked_q;
+  logic [31:0] operand_e1;
+  logic [31:0] combined_e1;
+  logic [31:0] new_value_e1;
+
+  assign operand_e1 = uop_e1_q.mem.mop_imm ? {27'd0, uop_e1_q.aux} : opnd_i.c[31:0];
+  assign unlock_e1 = write_e1 & locked_q.valid & (locked_q.tid == pipe_i[StE1].tid);
+
+  always_comb begin
+    unique case (locked_q.mop)
+      MOP_ADD: combined_e1 = locked_q.data + locked_q.operand;
+      MOP_SUB: combined_e1 = locked_q.data - locked_q.operand;
+      MOP_AND: combined_e1 = locked_q.data & locked_q.operand;
+      default: combined_e1 = locked_q.data | locked_q.operand;
+    endcase
+  end
+
+  assign new_value_e1 = combined_e1 & size_mask_e1[31:0];
+
   // E1 to E2
   lane_t   lane_e2_q;
   lane_t   base_e2_q;
@@ -167,15 +205,27 @@ module eel_du
   access_t access_e1_d;
   access_t access_e2_q;
 
-  assign access_e1_d.load = access_e1 & uop_e1_q.mem.load;
-  assign access_e1_d.store = access_e1 & uop_e1_q.mem.store;
-  assign access_e1_d.sent = 1'b0;
-  assign access_e1_d.replay = 1'b0;
-  assign access_e1_d.sign = uop_e1_q.mem.sign;
-  assign access_e1_d.size = uop_e1_q.mem.size;
-  assign access_e1_d.d = uop_e1_q.d;
-  assign access_e1_d.addr = addr_e1;
-  assign access_e1_d.data = store_data_e1;
+  always_comb begin
+    access_e1_d.load = access_e1 & uop_e1_q.mem.load;
+    access_e1_d.store = access_e1 & uop_e1_q.mem.store;
+    access_e1_d.lock = access_e1 & uop_e1_q.mem.memop;
+    access_e1_d.unlock = unlock_e1;
+    access_e1_d.sent = 1'b0;
+    access_e1_d.replay = 1'b0;
+    access_e1_d.sign = uop_e1_q.mem.sign;
+    access_e1_d.size = uop_e1_q.mem.size;
+    access_e1_d.mop = uop_e1_q.mem.mop;
+    access_e1_d.d = uop_e1_q.d;
+    access_e1_d.addr = addr_e1;
+    access_e1_d.data = store_data_e1;
+    if (uop_e1_q.mem.memop) begin
+      access_e1_d.data = {32'd0, operand_e1};
+    end
+    if (write_e1) begin
+      access_e1_d.addr = locked_q.addr;
+      access_e1_d.data = {32'd0, new_value_e1};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,13 +279,14 @@ module eel_du
   assign pred_e2_o = '{en: valid_e2 & pred_e2_q.en, pd: pred_e2_q.pd, val: pred_e2_q.val};
 
   assign replay_e2 = access_e2_q.load & done_q[tid_e2];
-  assign req_e2 = valid_e2 & (access_e2_q.load | access_e2_q.store) & ~replay_e2;
+  assign req_e2 = valid_e2 & ~replay_e2
+                & (access_e2_q.load | access_e2_q.store | access_e2_q.lock | access_e2_q.unlock);
 
   assign dmem_req_o.valid = req_e2;
-  assign dmem_req_o.we = access_e2_q.store;
+  assign dmem_req_o.we = access_e2_q.store | access_e2_q.unlock;
   assign dmem_req_o.size = access_e2_q.size;
-  assign dmem_req_o.lock = 1'b0;
-  assign dmem_req_o.unlock = 1'b0;
+  assign dmem_req_o.lock = access_e2_q.lock;
+  assign dmem_req_o.unlock = access_e2_q.unlock;
   assign dmem_req_o.tid = tid_e2;
   assign dmem_req_o.addr = access_e2_q.addr;
   assign dmem_req_o.wdata = access_e2_q.data;
@@ -249,6 +300,8 @@ module eel_du
     access_e2_d = access_e2_q;
     access_e2_d.load = valid_e2 & access_e2_q.load;
     access_e2_d.store = valid_e2 & access_e2_q.store;
+    access_e2_d.lock = valid_e2 & access_e2_q.lock;
+    access_e2_d.unlock = valid_e2 & access_e2_q.unlock;
     access_e2_d.sent = req_e2;
     access_e2_d.replay = valid_e2 & replay_e2;
   end
@@ -268,6 +321,8 @@ module eel_du
   tid_t             tid_w;
   logic             load_w;
   logic             store_w;
+  logic             lock_w;
+  logic             unlock_w;
   rsp_code_e        code_w;
   logic      [63:0] raw_w;
   logic      [63:0] load_data_w;
@@ -276,6 +331,8 @@ module eel_du
   assign tid_w   = pipe_i[StW].tid;
   assign load_w  = valid_w & access_w_q.load;
   assign store_w = valid_w & access_w_q.store;
+  assign lock_w  = valid_w & access_w_q.lock;
+  assign unlock_w = valid_w & access_w_q.unlock;
 
   assign code_w  = access_w_q.replay ? RSP_OK : dmem_rsp_i.code;
   assign raw_w   = access_w_q.replay ? kept_q[tid_w] : dmem_rsp_i.rdata;
@@ -295,13 +352,39 @@ module eel_du
   assign ld_w_o.id = access_w_q.d.id;
   assign ld_w_o.data = load_data_w;
 
-  assign stat_w_o.active = load_w | store_w;
+  // The write-unlock is never retried, so it stays out of the outcome and
+  // only reports its store to the trace.
+  assign stat_w_o.active = load_w | store_w | lock_w;
   assign stat_w_o.code = code_w;
 
-  assign st_w_o.en = store_w & (code_w == RSP_OK);
+  assign st_w_o.en = (store_w & (code_w == RSP_OK)) | unlock_w;
   assign st_w_o.addr = access_w_q.addr;
   assign st_w_o.size = access_w_q.size;
   assign st_w_o.data = access_w_q.data;
+
+  // lock-read capture
+  logic [31:0] locked_mask_w;
+
+  always_comb begin
+    unique case (access_w_q.size)
+      SZ_B:    locked_mask_w = 32'h0000_00ff;
+      SZ_H:    locked_mask_w = 32'h0000_ffff;
+      default: locked_mask_w = 32'hffff_ffff;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_q <= '0;
+    end else begin
+      locked_q.valid <= lock_w & (code_w == RSP_OK);
+      locked_q.tid <= tid_w;
+      locked_q.mop <= access_w_q.mop;
+      locked_q.addr <= access_w_q.addr;
+      locked_q.operand <= access_w_q.data[31:0];
+      locked_q.data <= raw_w[31:0] & locked_mask_w;
+    end
+  end
 
   // replay entries
   logic [MaxThreads-1:0] park;
@@ -346,9 +429,9 @@ module eel_du
   // unused micro-op fields
   logic unused;
 
-  assign unused = ^{r_uop_i.aux, r_uop_i.cond, r_uop_i.a, r_uop_i.b, r_uop_i.c, r_uop_i.d_long,
+  assign unused = ^{r_uop_i.cond, r_uop_i.a, r_uop_i.b, r_uop_i.c, r_uop_i.d_long,
                     r_uop_i.pd_long, r_uop_i.usr_wr, r_uop_i.hist_wr, r_uop_i.fl,
-                    uop_e1_q.mem.msel, uop_e1_q.mem.mop, uop_e1_q.mem.mop_imm,
+                    uop_e1_q.mem.msel, access_w_q.data[63:32],
                     opnd_i.a[63:32], opnd_i.b[63:32], pipe_i[StE1].tid, pipe_i[StE3],
                     pipe_i[StR].tid, wdec_i.is_wait, wdec_i.cause,
                     wdec_i.pc};
@@ -369,8 +452,15 @@ module eel_du
   `EEL_ASSERT_KNOWN(ReqValidKnown, dmem_req_o.valid)
   `EEL_ASSERT_KNOWN(LoadEnKnown, ld_w_o.en)
   `EEL_ASSERT(ReqAligned, dmem_req_o.valid |-> (align_bits == 3'd0))
-  `EEL_ASSERT(ReqNoLock, dmem_req_o.valid |-> !dmem_req_o.lock && !dmem_req_o.unlock)
-  `EEL_ASSERT(AccessOneKind, !(access_e2_q.load && access_e2_q.store))
+  `EEL_ASSERT(ReqLockRead, dmem_req_o.valid && dmem_req_o.lock |-> !dmem_req_o.we && !dmem_req_o.unlock)
+  `EEL_ASSERT(ReqUnlockWrite, dmem_req_o.valid && dmem_req_o.unlock |-> dmem_req_o.we)
+  `EEL_ASSERT(ReqMemopSize, dmem_req_o.valid && (dmem_req_o.lock || dmem_req_o.unlock)
+                            |-> dmem_req_o.size != SZ_D)
+  `EEL_ASSERT(AccessOneKind, $onehot0({access_e2_q.load, access_e2_q.store, access_e2_q.lock,
+                                       access_e2_q.unlock}))
+  `EEL_ASSERT(UnlockNeverRetried, unlock_w |-> dmem_rsp_i.valid && dmem_rsp_i.code == RSP_OK)
+  `EEL_ASSERT(LockThenWrite, lock_w && code_w == RSP_OK |=> unlock_e1 && pipe_i[StE1].tid == $past(tid_w))
+  `EEL_ASSERT(WriteNoAccess, write_e1 |-> !access_e1)
   `EEL_ASSERT(RspOnlyAfterReq, dmem_rsp_i.valid |-> access_w_q.sent)
   `EEL_ASSERT(ReqAnswered, access_w_q.sent |-> dmem_rsp_i.valid)
   `EEL_ASSERT(ReplayNotSent, access_w_q.replay |-> !access_w_q.sent)

@@ -17,7 +17,12 @@ module eel_fetch
     input  logic                  pop_valid_i,
     input  tid_t                  pop_tid_i,
     output logic [MaxThreads-1:0] head_valid_o,
-    output pkt_t [MaxThreads-1:0] head_pkt_o
+    output pkt_t [MaxThreads-1:0] head_pkt_o,
+
+    input  logic [MaxThreads-1:0][     31:0] evb_i = '0,
+    input  logic [MaxThreads-1:0][3:0][31:0] run_i = '0,
+    input  logic [MaxThreads-1:0]            vec_sel_i = '0,
+    output logic                             vec_ready_o
 );
 
   `include "eel_assert.svh"
@@ -34,6 +39,7 @@ module eel_fetch
   typedef struct packed {
     logic             live;
     logic             sent;
+    logic             vec;
     tid_t             tid;
     logic [SlotW-1:0] slot;
   } flight_t;
@@ -71,8 +77,31 @@ module eel_fetch
   pkt_t    [MaxThreads-1:0]                     head_q;
   pkt_t    [MaxThreads-1:0]                     next_q;
 
+  // interrupt vector buffer of the reserved thread
+  logic                                         vb_stale;
+  logic                                         vb_want;
+  logic                                         vb_dec;
+  logic                                         vb_inflight;
+  logic    [          31:0]                     vb_addr_q;
+  tid_t                                         vb_tid_q;
+  logic                                         vb_line_v_q;
+  logic                                         vb_err_q;
+  logic    [     LineW-1:0]                     vb_line_q;
+  logic                                         vb_v_q;
+  logic                                         vb_usable_q;
+  pkt_t                                         vb_pkt_q;
+  logic    [  NumSlots-1:0][        31:0]       vb_words;
+  logic    [           2:0]                     vb_nwords;
+  logic                                         vb_bad_parse;
+  logic    [           1:0]                     vb_marks;
+  // only the operation and control register number are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  flow_uop_t                                    vb_dec_flow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // decode stage register
   logic                                         s2_valid_q;
+  logic                                         s2_vec_q;
   tid_t                                         s2_tid_q;
   logic    [  NumSlots-1:0][        31:0]       s2_words_q;
   logic    [           2:0]                     s2_nwords_q;
@@ -87,6 +116,8 @@ module eel_fetch
   // per-thread front ends
   logic    [MaxThreads-1:0]                     redirect_hit;
   logic    [MaxThreads-1:0]                     pop_hit;
+  logic    [MaxThreads-1:0]                     vec_pop;
+  logic    [MaxThreads-1:0]                     restart;
   logic    [MaxThreads-1:0]                     req_want;
   logic    [MaxThreads-1:0][        31:0]       req_addr;
   logic    [MaxThreads-1:0][   SlotW-1:0]       req_slot;
@@ -111,15 +142,29 @@ module eel_fetch
   for (genvar t = 0; t < MaxThreads; t++) begin : g_thread
     assign redirect_hit[t] = redirect_i.valid && redirect_i.tid == tid_t'(t);
     assign pop_hit[t] = pop_valid_i && pop_tid_i == tid_t'(t);
+    assign vec_pop[t] = pop_hit[t] && vec_sel_i[t];
+    assign restart[t] = redirect_hit[t] || vec_pop[t];
 
     if (t < NUM_THREADS) begin : g_on
-      logic       upd_hit;
-      logic       rsp_hit;
+      logic              upd_hit;
+      logic              rsp_hit;
+      logic [31:2]       restart_pc;
+      logic [ 1:0][31:0] restart_sa;
+      logic [ 1:0][31:0] restart_lc;
       logic       credit;
       logic [1:0] used;
 
       assign upd_hit = loop_upd_i.valid && loop_upd_i.tid == tid_t'(t);
-      assign rsp_hit = imem_rsp_i.valid && flight2_q.live && flight2_q.tid == tid_t'(t);
+      assign rsp_hit = imem_rsp_i.valid && flight2_q.live && !flight2_q.vec &&
+                       flight2_q.tid == tid_t'(t);
+
+      // after the handler packet leaves the vector buffer the thread goes on
+      // behind it with the running loop state of eel_flow
+      assign restart_pc = redirect_hit[t] ? redirect_i.pc[31:2] : vb_pkt_q.next_pc[31:2];
+      assign restart_sa = redirect_hit[t] ? {redirect_i.sa1, redirect_i.sa0} :
+                                            {run_i[t][2], run_i[t][0]};
+      assign restart_lc = redirect_hit[t] ? {redirect_i.lc1, redirect_i.lc0} :
+                                            {run_i[t][3], run_i[t][1]};
       // credit is taken from registers only, so the late pop from eel_sched never reaches the
       // decode arbiter, at the cost of one cycle before a freed buffer is refilled
       assign used = 2'(head_v_q[t]) + 2'(next_v_q[t]) + 2'(s2_valid_q && s2_tid_q == tid_t'(t));
@@ -130,10 +175,10 @@ module eel_fetch
       ) u_thread (
           .clk_i(clk_i),
           .rst_ni(rst_ni),
-          .redirect_valid_i(redirect_hit[t]),
-          .redirect_pc_i(redirect_i.pc[31:2]),
-          .redirect_sa_i({redirect_i.sa1, redirect_i.sa0}),
-          .redirect_lc_i({redirect_i.lc1, redirect_i.lc0}),
+          .redirect_valid_i(restart[t]),
+          .redirect_pc_i(restart_pc),
+          .redirect_sa_i(restart_sa),
+          .redirect_lc_i(restart_lc),
           .loop_upd_valid_i(upd_hit),
           .loop_upd_level_i(loop_upd_i.level),
           .loop_upd_sa_i(loop_upd_i.sa),
@@ -162,6 +207,8 @@ module eel_fetch
           .loop_back_o(t_loop_back[t])
       );
     end else begin : g_off
+      logic unused_run;
+      assign unused_run = ^run_i[t];
       assign req_want[t] = 1'b0;
       assign req_addr[t] = '0;
       assign req_slot[t] = '0;
@@ -183,14 +230,16 @@ module eel_fetch
   tid_t req_rr_q;
   tid_t req_tid;
 
-  assign req_grant = pick(req_want, req_rr_q, sched_cfg_i.resv_en, sched_cfg_i.resv_tid);
-  assign req_tid   = onehot_tid(req_grant);
+  // a vector line request goes first, it is rare
+  assign req_grant = vb_want ? '0 :
+                     pick(req_want, req_rr_q, sched_cfg_i.resv_en, sched_cfg_i.resv_tid);
+  assign req_tid   = vb_want ? vb_tid_q : onehot_tid(req_grant);
 
   always_comb begin
     imem_req_o = '0;
-    imem_req_o.valid = req_grant != '0;
+    imem_req_o.valid = vb_want || req_grant != '0;
     imem_req_o.tid = req_tid;
-    imem_req_o.addr = req_addr[req_tid];
+    imem_req_o.addr = vb_want ? {vb_addr_q[31:4], 4'd0} : req_addr[req_tid];
   end
 
   // requests in flight, dropped when their thread flushes
@@ -200,13 +249,15 @@ module eel_fetch
       flight1_q <= '0;
       flight2_q <= '0;
     end else begin
-      if (imem_req_o.valid) req_rr_q <= req_tid + tid_t'(1);
+      if (imem_req_o.valid && !vb_want) req_rr_q <= req_tid + tid_t'(1);
       flight1_q.sent <= imem_req_o.valid;
-      flight1_q.live <= imem_req_o.valid && !flush[req_tid];
+      flight1_q.vec <= vb_want;
+      flight1_q.live <= vb_want || (imem_req_o.valid && !flush[req_tid]);
       flight1_q.tid <= req_tid;
       flight1_q.slot <= req_slot[req_tid];
       flight2_q <= flight1_q;
-      flight2_q.live <= flight1_q.live && !flush[flight1_q.tid];
+      flight2_q.live <= flight1_q.live &&
+                        (flight1_q.vec ? !vb_stale : !flush[flight1_q.tid]);
     end
   end
 
@@ -215,7 +266,7 @@ module eel_fetch
   tid_t take_tid;
   logic take_any;
 
-  assign take = pick(ready, dec_rr_q, sched_cfg_i.resv_en, sched_cfg_i.resv_tid);
+  assign take = vb_dec ? '0 : pick(ready, dec_rr_q, sched_cfg_i.resv_en, sched_cfg_i.resv_tid);
   assign take_tid = onehot_tid(take);
   assign take_any = take != '0;
 
@@ -223,6 +274,7 @@ module eel_fetch
     if (!rst_ni) begin
       dec_rr_q <= '0;
       s2_valid_q <= 1'b0;
+      s2_vec_q <= 1'b0;
       s2_tid_q <= '0;
       s2_words_q <= '0;
       s2_nwords_q <= 3'd1;
@@ -234,8 +286,20 @@ module eel_fetch
       s2_loop_end_q <= '0;
       s2_loop_back_q <= '0;
     end else begin
-      s2_valid_q <= take_any;
-      if (take_any) begin
+      s2_valid_q <= take_any || vb_dec;
+      s2_vec_q <= vb_dec;
+      if (vb_dec) begin
+        s2_tid_q <= vb_tid_q;
+        s2_words_q <= vb_words;
+        s2_nwords_q <= vb_nwords;
+        s2_bad_parse_q <= vb_bad_parse;
+        s2_fetch_err_q <= vb_err_q;
+        s2_pc_q <= vb_addr_q;
+        s2_seq_pc_q <= vb_addr_q + {27'd0, vb_nwords, 2'b00};
+        s2_next_pc_q <= vb_addr_q + {27'd0, vb_nwords, 2'b00};
+        s2_loop_end_q <= vb_marks;
+        s2_loop_back_q <= '0;
+      end else if (take_any) begin
         dec_rr_q <= take_tid + tid_t'(1);
         s2_tid_q <= take_tid;
         s2_words_q <= t_words[take_tid];
@@ -271,7 +335,7 @@ module eel_fetch
       .pkt_o(dec_pkt)
   );
 
-  assign dec_wr = s2_valid_q && !redirect_hit[s2_tid_q];
+  assign dec_wr = s2_valid_q && !s2_vec_q && !restart[s2_tid_q];
 
   for (genvar t = 0; t < MaxThreads; t++) begin : g_buf
     logic wr;
@@ -283,7 +347,7 @@ module eel_fetch
         next_v_q[t] <= 1'b0;
         head_q[t]   <= '0;
         next_q[t]   <= '0;
-      end else if (redirect_hit[t]) begin
+      end else if (restart[t]) begin
         head_v_q[t] <= 1'b0;
         next_v_q[t] <= 1'b0;
       end else begin
@@ -315,23 +379,123 @@ module eel_fetch
     end
   end
 
-  assign head_valid_o = head_v_q;
-  assign head_pkt_o   = head_q;
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      head_valid_o[t] = vec_sel_i[t] ? vec_ready_o && vb_tid_q == tid_t'(t) : head_v_q[t];
+      head_pkt_o[t]   = vec_sel_i[t] ? vb_pkt_q : head_q[t];
+    end
+  end
+
+  // vector line parse
+  // The first handler packet starts a line, so it never crosses one. It is
+  // decoded without loop prediction, and a packet that ends or sets up a loop
+  // is not used from the buffer.
+  always_comb begin
+    logic       found;
+    logic [1:0] last;
+
+    vb_words = vb_line_q;
+    vb_nwords = 3'd4;
+    found = 1'b0;
+    for (int i = 0; i < NumSlots; i++) begin
+      if (!found && (vb_words[i][31:30] == 2'b10 || vb_words[i][31:30] == 2'b00)) begin
+        vb_nwords = 3'(i + 1);
+        found = 1'b1;
+      end
+    end
+    vb_bad_parse = 1'b0;
+    for (int i = 0; i < NumSlots; i++) begin
+      if (3'(i) < vb_nwords && vb_words[i][31:30] == 2'b11) begin
+        vb_bad_parse = 1'b1;
+      end
+    end
+    last = 2'(vb_nwords - 3'd1);
+    if (vb_nwords == 3'd4 && vb_words[3][31:30] == 2'b01) begin
+      vb_bad_parse = 1'b1;
+    end
+    vb_marks = vb_words[last][31:30] == 2'b00 ? vb_words[last][15:14] : vb_words[last][29:28];
+    if (vb_err_q) begin
+      vb_nwords = 3'd1;
+      vb_bad_parse = 1'b0;
+      vb_marks = '0;
+    end
+  end
+
+  function automatic logic loop_free(input logic [1:0] loop_end, input logic has_flow,
+                                     input flow_op_e op, input logic [4:0] cr);
+    return loop_end == '0 && !(has_flow && (op == FL_LOOP || (op == FL_TFRCR && cr <= CR_LC1)));
+  endfunction
+
+  assign vb_dec_flow = dec_pkt.uop[dec_pkt.flow_slot].fl;
+
+  // vector buffer
+  logic [31:0] vb_target;
+
+  assign vb_target = {evb_i[sched_cfg_i.resv_tid][31:7], VecIrq};
+  assign vb_stale = sched_cfg_i.resv_en &&
+                    (vb_addr_q != vb_target || vb_tid_q != sched_cfg_i.resv_tid);
+  assign vb_inflight = (flight1_q.sent && flight1_q.vec && flight1_q.live) ||
+                       (flight2_q.sent && flight2_q.vec && flight2_q.live);
+  assign vb_want = sched_cfg_i.resv_en && !vb_stale && !vb_v_q && !vb_line_v_q && !vb_inflight &&
+                   !(s2_valid_q && s2_vec_q) && fetch_en_i[vb_tid_q];
+  assign vb_dec = vb_line_v_q && !vb_stale;
+  assign vec_ready_o = sched_cfg_i.resv_en && vb_v_q && vb_usable_q && !vb_stale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vb_addr_q   <= {25'd0, VecIrq};
+      vb_tid_q    <= '0;
+      vb_line_v_q <= 1'b0;
+      vb_err_q    <= 1'b0;
+      vb_line_q   <= '0;
+      vb_v_q      <= 1'b0;
+      vb_usable_q <= 1'b0;
+      vb_pkt_q    <= '0;
+    end else if (vb_stale) begin
+      vb_addr_q   <= vb_target;
+      vb_tid_q    <= sched_cfg_i.resv_tid;
+      vb_line_v_q <= 1'b0;
+      vb_v_q      <= 1'b0;
+    end else begin
+      if (imem_rsp_i.valid && flight2_q.vec && flight2_q.live && imem_rsp_i.code != RSP_RETRY) begin
+        vb_line_v_q <= 1'b1;
+        vb_err_q    <= imem_rsp_i.code == RSP_ERROR;
+        vb_line_q   <= imem_rsp_i.data;
+      end else if (vb_dec) begin
+        vb_line_v_q <= 1'b0;
+      end
+      if (s2_valid_q && s2_vec_q) begin
+        vb_v_q      <= 1'b1;
+        vb_usable_q <= loop_free(dec_pkt.loop_end, dec_pkt.has_flow, vb_dec_flow.op,
+                                 vb_dec_flow.cr);
+        vb_pkt_q    <= dec_pkt;
+      end else if (vec_pop != '0) begin
+        vb_v_q <= 1'b0;
+      end
+    end
+  end
 
   // protocol and queue checks
   `EEL_ASSERT(FeRspTiming, imem_rsp_i.valid == flight2_q.sent)
   `EEL_ASSERT(FeReqAligned, imem_req_o.valid |-> imem_req_o.addr[3:0] == 4'd0)
   `EEL_ASSERT(FeReqEnabled, imem_req_o.valid |-> fetch_en_i[imem_req_o.tid])
   `EEL_ASSERT(FeReqThread, imem_req_o.valid |-> 32'(imem_req_o.tid) < NUM_THREADS)
-  `EEL_ASSERT(FePopValid, pop_valid_i |-> head_v_q[pop_tid_i])
+  `EEL_ASSERT(FePopValid, pop_valid_i && !vec_sel_i[pop_tid_i] |-> head_v_q[pop_tid_i])
+  `EEL_ASSERT(FeVecPopReady, pop_valid_i && vec_sel_i[pop_tid_i] |-> vec_ready_o)
+  `EEL_ASSERT(FeVecSelReserved, vec_sel_i != '0 |-> sched_cfg_i.resv_en &&
+              vec_sel_i == MaxThreads'(1) << sched_cfg_i.resv_tid)
+  `EEL_ASSERT(FeVecAligned, vb_addr_q[3:0] == 4'd0)
+  `EEL_ASSERT(FeVecOneFlight, !(vb_want && vb_inflight))
   `EEL_ASSERT(FeNextNeedsHead, (next_v_q & ~head_v_q) == '0)
   `EEL_ASSERT(FeBufOverflow,
               dec_wr && head_v_q[s2_tid_q] && next_v_q[s2_tid_q] |-> pop_hit[s2_tid_q])
   `EEL_ASSERT(
       FeResvFetch,
-      sched_cfg_i.resv_en && req_want[sched_cfg_i.resv_tid] |-> req_grant[sched_cfg_i.resv_tid])
+      sched_cfg_i.resv_en && req_want[sched_cfg_i.resv_tid] && !vb_want
+        |-> req_grant[sched_cfg_i.resv_tid])
   `EEL_ASSERT(FeResvDecode,
-              sched_cfg_i.resv_en && ready[sched_cfg_i.resv_tid] |-> take[sched_cfg_i.resv_tid])
+              sched_cfg_i.resv_en && ready[sched_cfg_i.resv_tid] && !vb_dec
+                |-> take[sched_cfg_i.resv_tid])
   `EEL_ASSERT(FeOneTake, $onehot0(take))
   `EEL_ASSERT(FeOneGrant, $onehot0(req_grant))
   `EEL_ASSERT_KNOWN(FeReqKnown, imem_req_o.valid)

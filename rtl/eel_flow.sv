@@ -40,7 +40,13 @@ module eel_flow
 
   input  rf_trace_t                     rf_trace_i,
   input  trace_st_t [NumPorts-1:0]      st_w_i,
-  output trace_t                        trace_o
+  output trace_t                        trace_o,
+
+  input  vec_issue_t                    vec_issue_i = '0,
+  output logic [MaxThreads-1:0]         irq_ie_o,
+  output logic [MaxThreads-1:0][31:0]   evb_o,
+  output logic [MaxThreads-1:0][3:0][31:0] run_o,
+  output dbg_rsp_t                      dbg_rsp_o
 );
 
   `include "eel_assert.svh"
@@ -60,7 +66,9 @@ module eel_flow
   typedef struct packed {
     logic                    doomed;
     logic                    mwr;
+    logic                    memop;
     logic                    dbg;
+    logic                    irq;
     logic [31:0]             pc;
     logic [31:0]             next_pc;
     logic [NumLoopRegs-1:0]  loop_wr;
@@ -147,14 +155,17 @@ module eel_flow
   assign e1_tid = pipe_i[StE1].tid;
   assign e1_live = pipe_i[StE1].valid &&
                    !(redirect_o.valid && redirect_o.tid == e1_tid);
-  assign e1_doomed = owed_q[e1_tid];
+  // The write micro-op follows a lock that is already taken, so an owed
+  // redirect never dooms it.
+  assign e1_doomed = owed_q[e1_tid] && !e1_pkt_q.mwr;
   assign e1_fault_pkt = e1_pkt_q.fetch_err || e1_pkt_q.illegal || e1_pkt_q.is_trap;
-  assign e1_act = e1_live && !e1_doomed && !e1_fault_pkt && !e1_pkt_q.mwr;
+  assign e1_act = e1_live && !e1_doomed && !e1_fault_pkt && !e1_pkt_q.mwr && !e1_pkt_q.irq;
   assign e1_fs = e1_pkt_q.flow_slot;
   assign e1_flow = e1_pkt_q.uop[e1_fs];
   assign e1_has_flow = e1_pkt_q.has_flow && e1_flow.cls == UC_FLOW;
   assign e1_fop = e1_flow.fl.op;
-  assign e1_rs = opnd_i[e1_fs].a[31:0];
+  // a debug write carries its value in imm
+  assign e1_rs = (e1_pkt_q.dbg && !e1_flow.a.en) ? e1_flow.imm : opnd_i[e1_fs].a[31:0];
   assign e1_rt = opnd_i[e1_fs].b[31:0];
   assign e1_run = run_q[e1_tid];
 
@@ -401,7 +412,8 @@ module eel_flow
     loop_upd_d.lc = loop_upd_d.level ? loop_after[LoopLc1] : loop_after[LoopLc0];
   end
 
-  assign loop_upd_o.valid = loop_upd_q.valid && pipe_i[StE2].valid;
+  // a debug write of a halted thread leaves the fetch copy alone, start reloads it
+  assign loop_upd_o.valid = loop_upd_q.valid && pipe_i[StE2].valid && !e2_q.dbg;
   assign loop_upd_o.tid = loop_upd_q.tid;
   assign loop_upd_o.level = loop_upd_q.level;
   assign loop_upd_o.sa = loop_upd_q.sa;
@@ -417,7 +429,9 @@ module eel_flow
     e1_stage = '0;
     e1_stage.doomed = e1_doomed;
     e1_stage.mwr = e1_pkt_q.mwr;
+    e1_stage.memop = e1_pkt_q.has_memop;
     e1_stage.dbg = e1_pkt_q.dbg;
+    e1_stage.irq = e1_pkt_q.irq;
     e1_stage.pc = e1_pkt_q.pc;
     e1_stage.next_pc = e1_pkt_q.is_trap ? e1_pkt_q.seq_pc : e1_next;
     e1_stage.loop_wr = e1_act ? loop_wr : '0;
@@ -426,7 +440,7 @@ module eel_flow
     e1_stage.loop_val = loop_after;
     e1_stage.fault = e1_fault;
     e1_stage.trap = e1_pkt_q.is_trap && !e1_pkt_q.fetch_err && !e1_pkt_q.illegal;
-    e1_stage.cause = e1_cause;
+    e1_stage.cause = e1_pkt_q.irq ? (CauseIrq | 16'(e1_pkt_q.uop[0].imm[IrqLineW-1:0])) : e1_cause;
     e1_stage.vector = e1_vector;
     e1_stage.is_wait = e1_pkt_q.is_wait;
     e1_stage.rte = flow_en && e1_fop == FL_RTE;
@@ -469,10 +483,14 @@ module eel_flow
   logic        w_commit;
   logic        w_kill;
   logic [31:0] w_cr_val;
+  logic        w_irq;
+  logic        irq_take;
+  logic        irq_keep;
+  logic        irq_kill;
 
   assign w_cr_val = w_q.loop_val[LoopSa0];
   assign w_tid = pipe_i[StW].tid;
-  assign w_valid = pipe_i[StW].valid && !w_q.doomed;
+  assign w_valid = pipe_i[StW].valid && !w_q.doomed && !w_q.irq;
 
   always_comb begin
     data_err = 1'b0;
@@ -488,17 +506,65 @@ module eel_flow
   assign w_commit = w_valid && !w_q.fault && !data_err && !data_retry;
   assign w_kill = w_exc || w_park;
 
-  assign wdec_o.valid = w_valid;
+  assign wdec_o.valid = w_valid || irq_kill;
   assign wdec_o.tid = w_tid;
   assign wdec_o.commit = w_commit;
   assign wdec_o.park = w_park;
-  assign wdec_o.exc = w_exc;
+  assign wdec_o.exc = w_exc || irq_kill;
   assign wdec_o.is_wait = w_commit && w_q.is_wait;
   assign wdec_o.cause = w_q.fault ? w_q.cause : CauseDataErr;
   assign wdec_o.pc = w_q.pc;
 
+  // interrupt entry micro-op
+  // The entry takes effect when the micro-op reaches W, after every older
+  // packet of the thread. The younger packets and fetch are kept only when
+  // the handler's first packet was already issued from the vector buffer for
+  // the vector that is current now. Otherwise they are removed and fetch is
+  // sent to the vector, or back to the next packet when IE was cleared.
+  thread_vec_t fast_q;
+  thread_vec_t fast_d;
+  logic [MaxThreads-1:0][31:0] fast_pc_q;
+  logic [MaxThreads-1:0][31:0] fast_pc_d;
+
+  assign w_irq = pipe_i[StW].valid && !w_q.doomed && w_q.irq;
+  assign irq_take = w_irq && status_q[w_tid][0];
+  assign irq_keep = irq_take && fast_q[w_tid] && fast_pc_q[w_tid] == {evb_q[w_tid][31:7], VecIrq};
+  assign irq_kill = w_irq && !irq_keep;
+
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      fast_d[t] = fast_q[t];
+      fast_pc_d[t] = fast_pc_q[t];
+      if (vec_issue_i.valid && vec_issue_i.tid == tid_t'(t)) begin
+        fast_d[t] = 1'b1;
+        fast_pc_d[t] = vec_issue_i.pc;
+      end
+      if ((w_irq || w_kill) && w_tid == tid_t'(t)) begin
+        fast_d[t] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fast_q <= '0;
+      fast_pc_q <= '0;
+    end else begin
+      fast_q <= fast_d;
+      fast_pc_q <= fast_pc_d;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      irq_ie_o[t] = status_q[t][0];
+    end
+  end
+
+  assign evb_o = evb_q;
+  assign run_o = run_q;
+
   // exception entry
-  // Interrupt entry will share this path with its own cause, vector and ELR.
   logic        entry;
   logic [15:0] entry_cause;
   logic [6:0]  entry_vector;
@@ -506,10 +572,10 @@ module eel_flow
   logic [31:0] entry_pc;
   logic        arch_commit;
 
-  assign entry = w_exc;
-  assign entry_cause = wdec_o.cause;
-  assign entry_vector = w_q.fault ? w_q.vector : VecDataErr;
-  assign entry_elr = w_q.fault && w_q.trap ? w_q.next_pc : w_q.pc;
+  assign entry = w_exc || irq_take;
+  assign entry_cause = irq_take ? w_q.cause : wdec_o.cause;
+  assign entry_vector = irq_take ? VecIrq : w_q.fault ? w_q.vector : VecDataErr;
+  assign entry_elr = irq_take ? pc_q[w_tid] : w_q.fault && w_q.trap ? w_q.next_pc : w_q.pc;
   assign entry_pc = {evb_q[w_tid][31:7], entry_vector};
   assign arch_commit = w_commit && !w_q.mwr;
 
@@ -523,7 +589,7 @@ module eel_flow
   logic        owed_any;
   tid_t        owed_tid;
 
-  assign w_redirect = w_kill;
+  assign w_redirect = w_kill || irq_kill;
 
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
@@ -548,7 +614,7 @@ module eel_flow
     if (w_redirect) begin
       redirect_d.valid = 1'b1;
       redirect_d.tid = w_tid;
-      redirect_d.pc = w_park ? w_q.pc : entry_pc;
+      redirect_d.pc = w_park ? w_q.pc : (w_irq && !irq_take) ? pc_q[w_tid] : entry_pc;
       {redirect_d.lc1, redirect_d.sa1, redirect_d.lc0, redirect_d.sa0} = loop_q[w_tid];
     end else if (e1_redirect) begin
       redirect_d.valid = 1'b1;
@@ -587,7 +653,7 @@ module eel_flow
       if (owed_pick[t]) begin
         owed_d[t] = 1'b0;
       end
-      if (w_kill && w_tid == tid_t'(t)) begin
+      if (w_redirect && w_tid == tid_t'(t)) begin
         owed_d[t] = 1'b0;
       end
     end
@@ -682,7 +748,7 @@ module eel_flow
       if (start_req[t]) begin
         run_d[t] = loop_q[t];
       end
-      if (w_kill && here) begin
+      if (w_redirect && here) begin
         run_d[t] = loop_q[t];
       end
 
@@ -721,6 +787,20 @@ module eel_flow
     end
   end
 
+  // debug access result, read in E1 and answered when the micro-op commits
+  logic [31:0] dbg_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_data_q <= '0;
+    end else if (pipe_i[StE1].valid && e1_pkt_q.dbg) begin
+      dbg_data_q <= cr_read;
+    end
+  end
+
+  assign dbg_rsp_o.valid = w_commit && w_q.dbg;
+  assign dbg_rsp_o.data = dbg_data_q;
+
   // SCHED write
   logic        sched_wr_valid_q;
   logic [31:0] sched_wr_data_q;
@@ -750,13 +830,17 @@ module eel_flow
     trace_cr_val = w_q.rte ? ssr_q[w_tid] : w_cr_val;
   end
 
-  eel_flow_trace u_trace (
+  eel_flow_trace #(
+    .NUM_THREADS(NUM_THREADS)
+  ) u_trace (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .commit_i(arch_commit && !w_q.dbg),
+    .hold_i(w_q.memop),
+    .release_i(w_commit && w_q.mwr),
     .exc_i(entry),
     .tid_i(w_tid),
-    .pc_i(w_q.pc),
+    .pc_i(irq_take ? pc_q[w_tid] : w_q.pc),
     .next_pc_i(w_q.next_pc),
     .vector_pc_i(entry_pc),
     .cause_i(entry_cause),
@@ -780,6 +864,11 @@ module eel_flow
   `EEL_ASSERT(LoopUpdFlow, !loop_upd_o.valid || pipe_i[StE2].valid)
   `EEL_ASSERT(FlowResSlot, !flow_res_o.valid || flow_res_o.slot == flow_res_q.slot)
   `EEL_ASSERT(WKillEndsOwed, !(w_kill && owed_d[w_tid]))
+  `EEL_ASSERT(IrqNotDebug, !(w_irq && w_q.dbg))
+  `EEL_ASSERT(IrqNoPacketOutcome, !(w_irq && w_valid))
+  `EEL_ASSERT(IrqKeepFast, irq_keep |-> fast_q[w_tid])
+  `EEL_COVER(IrqKeep, irq_keep)
+  `EEL_COVER(IrqCancel, w_irq && !irq_take)
   `EEL_ASSERT(SchedWriteOnCommit, !sched_wr_valid_o || $past(arch_commit))
   logic trace_writes;
 

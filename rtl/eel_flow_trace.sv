@@ -1,10 +1,14 @@
 module eel_flow_trace
   import eel_pkg::*;
-(
+#(
+  parameter int unsigned NUM_THREADS = 4
+) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
 
   input  logic                          commit_i,
+  input  logic                          hold_i,
+  input  logic                          release_i,
   input  logic                          exc_i,
   input  tid_t                          tid_i,
   input  logic [31:0]                   pc_i,
@@ -52,24 +56,57 @@ module eel_flow_trace
   end
 
   // record
+  trace_t      rec_now;
   trace_t      rec_d;
   trace_t      rec_q;
   logic        exc_q;
   logic [31:0] vector_pc_q;
 
+  // memop records wait for the store of their write pass
+  trace_t [MaxThreads-1:0] held_q;
+  logic   [MaxThreads-1:0] held_valid_q;
+
   always_comb begin
-    rec_d = '0;
-    rec_d.valid = commit_i || exc_i;
-    rec_d.tid = tid_i;
-    rec_d.pc = pc_i;
-    rec_d.next_pc = next_pc_i;
-    rec_d.exc = exc_i;
-    rec_d.cause = cause_i;
-    rec_d.gpr = rf_trace_i.gpr;
-    rec_d.pred_en = rf_trace_i.pred_en;
-    rec_d.pred = rf_trace_i.pred;
-    rec_d.cr = packed_cr;
-    rec_d.st = st_i;
+    rec_now = '0;
+    rec_now.valid = commit_i || exc_i;
+    rec_now.tid = tid_i;
+    rec_now.pc = pc_i;
+    rec_now.next_pc = next_pc_i;
+    rec_now.exc = exc_i;
+    rec_now.cause = cause_i;
+    rec_now.gpr = rf_trace_i.gpr;
+    rec_now.pred_en = rf_trace_i.pred_en;
+    rec_now.pred = rf_trace_i.pred;
+    rec_now.cr = packed_cr;
+    rec_now.st = st_i;
+  end
+
+  always_comb begin
+    rec_d = rec_now;
+    if (commit_i && hold_i) begin
+      rec_d.valid = 1'b0;
+    end
+    if (release_i) begin
+      rec_d = held_q[tid_i];
+      rec_d.valid = held_valid_q[tid_i];
+      rec_d.st = st_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      held_valid_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (commit_i && hold_i && tid_i == tid_t'(t)) begin
+          held_q[t] <= rec_now;
+          held_valid_q[t] <= 1'b1;
+        end else if (release_i && tid_i == tid_t'(t)) begin
+          held_valid_q[t] <= 1'b0;
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -104,6 +141,8 @@ module eel_flow_trace
   end
 
   `EEL_ASSERT(OneOutcome, !(commit_i && exc_i))
+  `EEL_ASSERT(ReleaseAlone, !(release_i && (commit_i || exc_i)))
+  `EEL_ASSERT(HoldOnePerThread, !(commit_i && hold_i && held_valid_q[tid_i]))
   `EEL_ASSERT(CrFits, !(commit_i && cr_en_i && (loop_wr_i[0] || loop_wr_i[2])))
 
 endmodule

@@ -272,6 +272,7 @@ package eel_pkg;
     logic        illegal;
     logic        mwr;
     logic        dbg;
+    logic        irq;
     uop_t [NumSlots-1:0] uop;
     reg_mask_t   rd_mask;
     reg_mask_t   wr_short;
@@ -412,6 +413,34 @@ package eel_pkg;
     logic       resv_en;
     tid_t       resv_tid;
   } sched_cfg_t;
+
+  // interrupts and debug access
+  localparam int unsigned IrqLineW = 5;
+
+  typedef struct packed {
+    logic                valid;
+    logic [IrqLineW-1:0] line;
+  } irq_req_t;
+
+  typedef struct packed {
+    logic        valid;
+    tid_t        tid;
+    logic [31:0] pc;
+  } vec_issue_t;
+
+  typedef struct packed {
+    logic        valid;
+    tid_t        tid;
+    logic        write;
+    logic        cr;
+    logic [4:0]  num;
+    logic [31:0] data;
+  } dbg_req_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic [31:0] data;
+  } dbg_rsp_t;
 
   // top-level port types
   typedef struct packed {

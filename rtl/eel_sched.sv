@@ -31,7 +31,14 @@ module eel_sched
 
   output logic perf_issue_o,
   output tid_t perf_issue_tid_o,
-  output logic perf_empty_o
+  output logic perf_empty_o,
+
+  input  irq_req_t [MaxThreads-1:0] irq_req_i = '0,
+  input  logic     [MaxThreads-1:0] irq_ie_i = '0,
+  output logic     [MaxThreads-1:0] vec_sel_o,
+  output vec_issue_t                vec_issue_o,
+  input  dbg_req_t                  dbg_i = '0,
+  input  logic                      vec_ready_i = 1'b0
 );
 
   // distance-4 writes of a packet in E1 or E2
@@ -45,6 +52,12 @@ module eel_sched
 
   typedef logic [MaxThreads-1:0] thread_vec_t;
 
+  // memop slot of a first pass, kept until its write micro-op issues
+  typedef struct packed {
+    logic slot;
+    uop_t uop;
+  } memop_uop_t;
+
   // stage occupancy
   logic          [ NumStages-1:0] valid_q;
   logic          [ NumStages-1:0] valid_d;
@@ -52,6 +65,10 @@ module eel_sched
   tid_t          [ NumStages-1:0] tid_d;
   logic          [ NumStages-1:0] wait_q;
   logic          [ NumStages-1:0] wait_d;
+  logic          [ NumStages-1:0] first_q;
+  logic          [ NumStages-1:0] first_d;
+  logic          [ NumStages-1:0] mwr_q;
+  logic          [ NumStages-1:0] mwr_d;
   logic          [ NumStages-1:0] live;
   pkt_t                           r_pkt_q;
   far_wr_t                        far_e1_q;
@@ -75,6 +92,40 @@ module eel_sched
   logic                           sel_valid;
   tid_t                           sel_tid;
   logic                           issue;
+
+  // memop write micro-op
+  memop_uop_t                     memop_r;
+  memop_uop_t                     memop_e1_q;
+  memop_uop_t                     memop_e2_q;
+  memop_uop_t                     memop_e3_q;
+  pkt_t                           write_pkt;
+  logic                           write_slot;
+  logic                           write_issue;
+  tid_t                           write_tid;
+  thread_vec_t                    write_due;
+  thread_vec_t                    after_write_q;
+  thread_vec_t                    after_write_d;
+  thread_vec_t                    woken;
+
+  // interrupt entry and debug micro-ops
+  logic          [ NumStages-1:0] irq_st_q;
+  thread_vec_t                    irq_pend;
+  thread_vec_t                    irq_live;
+  thread_vec_t                    irq_early;
+  thread_vec_t                    irq_cand;
+  thread_vec_t                    irq_hold;
+  thread_vec_t                    irq_abandon;
+  thread_vec_t                    vec_sel;
+  thread_vec_t                    vec_done_q;
+  thread_vec_t                    older_near;
+  logic                           marker_slot;
+  tid_t                           marker_tid;
+  logic                           dbg_slot;
+  logic                           dbg_sent_q;
+  logic                           op_slot;
+  logic                           op_issue;
+  tid_t                           op_tid;
+  pkt_t                           op_pkt;
 
   // per-thread hazards and holds
   thread_vec_t                    in_r;
@@ -116,7 +167,7 @@ module eel_sched
   always_comb begin
     for (int s = 0; s < NumStages; s++) begin
       live[s] = valid_q[s];
-      if (s <= StE1 && redirect_kill[tid_q[s]]) begin
+      if (s <= StE1 && redirect_kill[tid_q[s]] && !mwr_q[s]) begin
         live[s] = 1'b0;
       end
       pipe_o[s].valid = live[s];
@@ -132,10 +183,14 @@ module eel_sched
       in_e2[t]     = valid_q[StE2] && tid_q[StE2] == tid_t'(t);
       in_flight[t] = 1'b0;
       wait_hold[t] = 1'b0;
+      write_due[t] = 1'b0;
       for (int s = 0; s < NumStages; s++) begin
         if (valid_q[s] && tid_q[s] == tid_t'(t)) begin
           in_flight[t] = 1'b1;
           wait_hold[t] |= wait_q[s];
+          if (s <= StE3) begin
+            write_due[t] |= first_q[s];
+          end
         end
       end
     end
@@ -192,19 +247,31 @@ module eel_sched
   end
 
   // memop first pass
-  // a thread woken from PARKED holds back new memops of the other threads
-  // until its replay has issued, so that a memop owner cannot lock the word
-  // again ahead of it. The replay of a woken thread is itself exempt, because
-  // two woken threads would otherwise hold each other. The reserved thread is
-  // exempt as well.
+  // A thread counts as woken from the cycle its wake is recorded for a packet
+  // in E3 or W, even if that packet has not parked yet, until it re-issues or
+  // commits. Missing the early wake lets an owner lock the word again ahead
+  // of the woken thread.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      woken[t] = replay_q[t] ||
+                 (state_q[t] == TS_PARKED && woken_q[t]) ||
+                 (valid_q[StE3] && tid_q[StE3] == tid_t'(t) && wake_e3_q) ||
+                 (valid_q[StW] && tid_q[StW] == tid_t'(t) && wake_w_q);
+    end
+  end
+
+  // The replay of a woken thread is exempt, or two woken memop threads hold
+  // each other for ever. The first own turn after a write pass is skipped so
+  // that the unlock wake of the memory reaches the hold first.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
       thread_vec_t others;
 
-      others = replay_q;
+      others = woken;
       others[t] = 1'b0;
       memop_head[t] = head_pkt_i[t].has_memop;
-      memop_hold[t] = memop_head[t] && !replay_q[t] && |others &&
+      memop_hold[t] = memop_head[t] &&
+                      ((!replay_q[t] && |others) || after_write_q[t]) &&
                       !(sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t));
     end
   end
@@ -223,6 +290,8 @@ module eel_sched
                  !halt_q[t] &&
                  !run_ctl_i.halt[t] &&
                  !memop_hold[t] &&
+                 !irq_hold[t] &&
+                 !write_due[t] &&
                  !(step_q[t] && in_flight[t]);
     end
   end
@@ -249,7 +318,7 @@ module eel_sched
       end
     end
 
-    sel_valid      = owner_ready || (steal_ok && steal_found);
+    sel_valid      = !write_slot && !op_slot && (owner_ready || (steal_ok && steal_found));
     sel_tid        = owner_ready ? turn_q : steal_tid;
     issue          = sel_valid && !wdec_kill[sel_tid];
 
@@ -257,36 +326,74 @@ module eel_sched
     grant[sel_tid] = issue;
   end
 
+  // write micro-op
+  // A first pass in E3 was issued four cycles ago in its own turn, so this
+  // turn belongs to its write micro-op. It takes no ready check and pops
+  // nothing from fetch.
+  assign memop_r.slot = r_pkt_q.uop[SlotD1].mem.memop;
+  assign memop_r.uop = memop_r.slot ? r_pkt_q.uop[SlotD1] : r_pkt_q.uop[SlotD0];
+  assign write_slot = valid_q[StE3] && first_q[StE3];
+  assign write_tid = tid_q[StE3];
+  assign write_issue = write_slot && !wdec_kill[write_tid];
+
+  always_comb begin
+    write_pkt = '0;
+    write_pkt.mwr = 1'b1;
+    write_pkt.is_wait = wait_q[StE3];
+    write_pkt.uop[SlotD0+int'(memop_e3_q.slot)] = memop_e3_q.uop;
+  end
+
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      after_write_d[t] = after_write_q[t];
+      if (write_issue && write_tid == tid_t'(t)) begin
+        after_write_d[t] = 1'b1;
+      end else if (turn_q == tid_t'(t)) begin
+        after_write_d[t] = 1'b0;
+      end
+    end
+  end
+
   assign pop_valid_o      = issue;
   assign pop_tid_o        = sel_tid;
   assign r_pkt_o          = r_pkt_q;
   assign perf_issue_o     = issue;
   assign perf_issue_tid_o = sel_tid;
-  assign perf_empty_o     = !issue;
+  assign perf_empty_o     = !issue && !write_issue;
 
   // next stage occupancy
   always_comb begin
-    valid_d[StR] = issue;
-    tid_d[StR]   = sel_tid;
-    wait_d[StR]  = head_pkt_i[sel_tid].is_wait;
+    valid_d[StR] = issue || write_issue || op_issue;
+    tid_d[StR]   = write_slot ? write_tid : op_slot ? op_tid : sel_tid;
+    wait_d[StR]  = write_slot ? wait_q[StE3] : !op_slot && head_pkt_i[sel_tid].is_wait;
+    first_d[StR] = issue && head_pkt_i[sel_tid].has_memop;
+    mwr_d[StR]   = write_slot;
     for (int s = StE1; s < NumStages; s++) begin
       valid_d[s] = live[s-1] && !wdec_kill[tid_q[s-1]];
       tid_d[s]   = tid_q[s-1];
       wait_d[s]  = wait_q[s-1];
+      first_d[s] = first_q[s-1];
+      mwr_d[s]   = mwr_q[s-1];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q      <= '0;
-      tid_q        <= '0;
-      wait_q       <= '0;
-      turn_q       <= '0;
-      last_steal_q <= '0;
+      valid_q       <= '0;
+      tid_q         <= '0;
+      wait_q        <= '0;
+      first_q       <= '0;
+      mwr_q         <= '0;
+      after_write_q <= '0;
+      turn_q        <= '0;
+      last_steal_q  <= '0;
     end else begin
-      valid_q <= valid_d;
-      tid_q   <= tid_d;
-      wait_q  <= wait_d;
+      valid_q       <= valid_d;
+      tid_q         <= tid_d;
+      wait_q        <= wait_d;
+      first_q       <= first_d;
+      mwr_q         <= mwr_d;
+      after_write_q <= after_write_d;
       turn_q  <= turn_q + 1'b1;
       if (sel_valid && !owner_ready) begin
         last_steal_q <= sel_tid;
@@ -297,13 +404,23 @@ module eel_sched
   // packet and write summaries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_pkt_q  <= '0;
-      far_e1_q <= '0;
-      far_e2_q <= '0;
+      r_pkt_q    <= '0;
+      far_e1_q   <= '0;
+      far_e2_q   <= '0;
+      memop_e1_q <= '0;
+      memop_e2_q <= '0;
+      memop_e3_q <= '0;
     end else begin
-      if (sel_valid) begin
+      if (write_slot) begin
+        r_pkt_q <= write_pkt;
+      end else if (op_slot) begin
+        r_pkt_q <= op_pkt;
+      end else if (sel_valid) begin
         r_pkt_q <= head_pkt_i[sel_tid];
       end
+      memop_e1_q <= memop_r;
+      memop_e2_q <= memop_e1_q;
+      memop_e3_q <= memop_e2_q;
       far_e1_q.wr      <= r_pkt_q.wr_long;
       far_e1_q.pwr     <= r_pkt_q.pwr_long;
       far_e1_q.usr_wr  <= r_pkt_q.usr_wr;
@@ -312,6 +429,162 @@ module eel_sched
       far_e2_q         <= far_e1_q;
     end
   end
+
+  // interrupt entry
+  // A pending interrupt stops the thread's issue and sends an entry micro-op
+  // down the pipe behind its older packets, where eel_flow takes the entry in
+  // W. It may take the turn of any thread but the reserved one, and it waits
+  // while a memop first pass still owes its write micro-op. The reserved
+  // thread's handler packet can follow it at once from the vector buffer,
+  // while the micro-op is between R and E3 and no older packet of the thread
+  // is before E2, so that no loop update is left in flight when fetch
+  // restarts the thread.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      irq_pend[t] = exists[t] && irq_req_i[t].valid && irq_ie_i[t] &&
+                    state_q[t] == TS_RUNNING && !step_q[t] && !halt_q[t] && !run_ctl_i.halt[t];
+      irq_live[t] = 1'b0;
+      irq_early[t] = 1'b0;
+      older_near[t] = 1'b0;
+      for (int s = 0; s < NumStages; s++) begin
+        if (valid_q[s] && tid_q[s] == tid_t'(t) && irq_st_q[s]) begin
+          irq_live[t] = 1'b1;
+          irq_early[t] |= s != StW;
+        end
+        if (valid_q[s] && tid_q[s] == tid_t'(t) && !irq_st_q[s] && s <= StE1) begin
+          older_near[t] = 1'b1;
+        end
+      end
+      irq_cand[t] = irq_pend[t] && !irq_live[t] && !write_due[t];
+      vec_sel[t] = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t) && irq_early[t] &&
+                   !vec_done_q[t] && !older_near[t];
+      irq_hold[t] = (irq_pend[t] || irq_live[t]) && !vec_sel[t];
+    end
+  end
+
+  always_comb begin
+    logic resv_turn;
+
+    resv_turn = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == turn_q;
+    marker_slot = 1'b0;
+    marker_tid = '0;
+    if (sched_cfg_i.resv_en && irq_cand[sched_cfg_i.resv_tid]) begin
+      marker_slot = 1'b1;
+      marker_tid = sched_cfg_i.resv_tid;
+    end else if (!resv_turn) begin
+      for (int t = MaxThreads - 1; t >= 0; t--) begin
+        if (irq_cand[t]) begin
+          marker_slot = 1'b1;
+          marker_tid = tid_t'(t);
+        end
+      end
+    end
+    if (resv_turn && marker_tid != turn_q) begin
+      marker_slot = 1'b0;
+    end
+
+    dbg_slot = dbg_i.valid && !dbg_sent_q && dbg_i.tid == turn_q &&
+               state_q[turn_q] == TS_HALTED && exists[turn_q];
+
+    op_slot = !write_slot && (dbg_slot || marker_slot);
+    op_tid = dbg_slot ? dbg_i.tid : marker_tid;
+    op_issue = op_slot && !wdec_kill[op_tid];
+    op_pkt = dbg_slot ? debug_packet(dbg_i.write, dbg_i.cr, dbg_i.num, dbg_i.data) : entry_packet(irq_req_i[marker_tid].line);
+  end
+
+  // The entry micro-op claims a control register write, so that a handler
+  // packet that reads ELR, SSR, CAUSE or STATUS waits until the entry is done.
+  function automatic pkt_t entry_packet(input logic [IrqLineW-1:0] line);
+    pkt_t pkt;
+    pkt = '0;
+    pkt.irq = 1'b1;
+    pkt.cr_wr = 1'b1;
+    pkt.uop[0].imm[IrqLineW-1:0] = line;
+    return pkt;
+  endfunction
+
+  // A register write is a movi in X0. Other accesses are a tfrrc or tfrcr in
+  // X0, where a general register is read through the M0 case of tfrrc and a
+  // written value comes in imm.
+  function automatic pkt_t debug_packet(input logic write, input logic cr, input logic [4:0] num,
+                                        input logic [31:0] data);
+    pkt_t    pkt;
+    uop_t    uop;
+    reg_id_t id;
+    logic    reg_cr;
+
+    pkt = '0;
+    uop = '0;
+    pkt.dbg = 1'b1;
+    reg_cr = 1'b1;
+    unique case (num)
+      CR_M0:   id = IdM0;
+      CR_M1:   id = IdM1;
+      CR_CS0:  id = IdCs0;
+      CR_CS1:  id = IdCs1;
+      default: begin
+        id = reg_id_t'(num);
+        reg_cr = 1'b0;
+      end
+    endcase
+    if (!cr) begin
+      id = reg_id_t'(num);
+    end
+    uop.imm = data;
+    if (write && !cr) begin
+      uop.cls = UC_ALU;
+      uop.op = 6'(ALU_MOVI);
+      uop.d = '{en: 1'b1, pair: 1'b0, id: id};
+      pkt.wr_short[id] = 1'b1;
+    end else begin
+      uop.cls = UC_FLOW;
+      uop.fl.op = write ? FL_TFRCR : FL_TFRRC;
+      uop.fl.cr = cr ? num : 5'(CR_M0);
+      if (write) begin
+        uop.d = '{en: reg_cr, pair: 1'b0, id: id};
+        pkt.wr_short[id] = reg_cr;
+        pkt.cr_wr = 1'b1;
+      end else begin
+        uop.a = '{en: !cr || reg_cr, pair: 1'b0, id: id};
+        pkt.rd_mask[id] = !cr || reg_cr;
+        pkt.cr_rd = 1'b1;
+      end
+      pkt.has_flow = 1'b1;
+      pkt.flow_slot = 2'(SlotX0);
+    end
+    pkt.uop[SlotX0] = uop;
+    return pkt;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_st_q   <= '0;
+      vec_done_q <= '0;
+      dbg_sent_q <= 1'b0;
+    end else begin
+      irq_st_q[StR] <= op_issue && !dbg_slot;
+      for (int s = StE1; s < NumStages; s++) begin
+        irq_st_q[s] <= irq_st_q[s-1];
+      end
+      for (int t = 0; t < MaxThreads; t++) begin
+        if (!irq_live[t]) begin
+          vec_done_q[t] <= 1'b0;
+        end else if (issue && sel_tid == tid_t'(t) && vec_sel[t]) begin
+          vec_done_q[t] <= 1'b1;
+        end
+      end
+      if (!dbg_i.valid) begin
+        dbg_sent_q <= 1'b0;
+      end else if (op_issue && dbg_slot) begin
+        dbg_sent_q <= 1'b1;
+      end
+    end
+  end
+
+  assign vec_sel_o = vec_sel;
+  assign vec_issue_o.valid = issue && vec_sel[sel_tid];
+  assign vec_issue_o.tid = sel_tid;
+  assign vec_issue_o.pc = head_pkt_i[sel_tid].pc;
 
   // wake record of the packets in E3 and W
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -335,6 +608,22 @@ module eel_sched
         abandon_tid   = tid_t'(t);
       end
     end
+
+    // an interrupt abandons a parked packet, or a woken one not yet replayed
+    irq_abandon = '0;
+    if (marker_slot && replay_q[marker_tid]) begin
+      abandon_valid = 1'b1;
+      abandon_tid   = marker_tid;
+    end else begin
+      for (int t = 0; t < MaxThreads; t++) begin
+        if (irq_abandon == '0 && exists[t] && state_q[t] == TS_PARKED &&
+            !halt_q[t] && !step_q[t] && irq_req_i[t].valid && irq_ie_i[t]) begin
+          irq_abandon[t] = 1'b1;
+          abandon_valid  = 1'b1;
+          abandon_tid    = tid_t'(t);
+        end
+      end
+    end
   end
 
   assign abandon_o.valid = abandon_valid;
@@ -344,8 +633,10 @@ module eel_sched
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
       logic in_w;
+      logic first_w;
 
       in_w       = wdec_i.valid && wdec_i.tid == tid_t'(t);
+      first_w    = in_w && first_q[StW] && wdec_i.commit;
       state_d[t] = state_q[t];
       halt_d[t]  = halt_q[t];
       step_d[t]  = step_q[t];
@@ -369,9 +660,9 @@ module eel_sched
           if (in_w && wdec_i.park) begin
             state_d[t] = TS_PARKED;
             woken_d[t] = wake_w_q || wake_i[t];
-          end else if (in_w && step_q[t] && (wdec_i.commit || wdec_i.exc)) begin
+          end else if (in_w && step_q[t] && (wdec_i.commit || wdec_i.exc) && !first_w) begin
             state_d[t] = TS_HALTED;
-          end else if (in_w && wdec_i.commit && wdec_i.is_wait) begin
+          end else if (in_w && wdec_i.commit && wdec_i.is_wait && !first_w) begin
             state_d[t] = TS_WAITING;
           end else if (halt_q[t] && !in_flight[t]) begin
             state_d[t] = TS_HALTED;
@@ -381,7 +672,7 @@ module eel_sched
         TS_WAITING: begin
           if (halt_q[t]) begin
             state_d[t] = TS_HALTED;
-          end else if (run_ctl_i.resume[t]) begin
+          end else if (run_ctl_i.resume[t] || irq_req_i[t].valid) begin
             state_d[t] = TS_RUNNING;
           end
         end
@@ -391,17 +682,17 @@ module eel_sched
             if (abandon_valid && abandon_tid == tid_t'(t)) begin
               state_d[t] = TS_HALTED;
             end
-          end else if (woken_q[t] || wake_i[t]) begin
+          end else if (irq_abandon[t] || woken_q[t] || wake_i[t]) begin
             state_d[t] = TS_RUNNING;
           end
         end
       endcase
 
       replay_d[t] = replay_q[t];
-      if (state_q[t] == TS_PARKED && state_d[t] == TS_RUNNING) begin
+      if (state_q[t] == TS_PARKED && state_d[t] == TS_RUNNING && !irq_abandon[t]) begin
         replay_d[t] = 1'b1;
       end
-      if (grant[t] || state_d[t] != TS_RUNNING) begin
+      if (grant[t] || state_d[t] != TS_RUNNING || (marker_slot && marker_tid == tid_t'(t))) begin
         replay_d[t] = 1'b0;
       end
 
@@ -447,6 +738,52 @@ module eel_sched
   end
 
 `ifndef SYNTHESIS
+  // interrupt latency of the reserved thread
+  // Counted from the cycle in which the routed request reaches this unit, two
+  // cycles after the line, to the issue of the handler's first packet from the
+  // vector buffer. The count is dropped when the request, IE or the
+  // configuration changes, or the buffer was not ready.
+  localparam int unsigned IrqBudget = 10;
+
+  logic       irq_timing_q;
+  logic [3:0] irq_wait_q;
+  logic       irq_seen;
+  logic       irq_done;
+  tid_t       resv;
+  sched_cfg_t irq_cfg_q;
+
+  assign resv = sched_cfg_i.resv_tid;
+  assign irq_seen = sched_cfg_i.resv_en && irq_req_i[resv].valid && irq_ie_i[resv] &&
+                    state_q[resv] != TS_HALTED && !step_q[resv] && !halt_q[resv] &&
+                    !run_ctl_i.halt[resv];
+  assign irq_done = vec_issue_o.valid && vec_issue_o.tid == resv;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_timing_q <= 1'b0;
+      irq_wait_q   <= '0;
+      irq_cfg_q    <= '0;
+    end else begin
+      irq_cfg_q <= sched_cfg_i;
+      if (!irq_timing_q) begin
+        irq_timing_q <= irq_seen && vec_ready_i && !irq_live[resv] && irq_cfg_q == sched_cfg_i;
+        irq_wait_q   <= 4'd1;
+      end else if (irq_done || !(irq_seen || irq_live[resv]) || !vec_ready_i ||
+                   irq_cfg_q != sched_cfg_i) begin
+        irq_timing_q <= 1'b0;
+      end else begin
+        irq_wait_q <= irq_wait_q + 4'd1;
+      end
+    end
+  end
+
+  `EEL_ASSERT(IrqLatency, !irq_timing_q || irq_wait_q <= 4'(IrqBudget))
+  `EEL_ASSERT(MarkerNotInResvTurn, !(op_issue && !dbg_slot && sched_cfg_i.resv_en &&
+                                     turn_q == sched_cfg_i.resv_tid && op_tid != turn_q))
+  `EEL_ASSERT(DebugHalted, !(op_issue && dbg_slot && state_q[op_tid] != TS_HALTED))
+  `EEL_ASSERT(VecSelReserved, (vec_sel & ~irq_live) == '0)
+  `EEL_COVER(IrqFastIssue, irq_done)
+
   // reservation bound and scoreboard checks
   thread_vec_t       ready_full;
   logic              resv_ready;
@@ -540,7 +877,8 @@ module eel_sched
   `EEL_ASSERT(IssueHeadValid, !issue || head_valid_i[sel_tid])
   `EEL_ASSERT(NoIssueAfterWait, !issue || !wait_hold[sel_tid])
   `EEL_ASSERT(AbandonParked, !abandon_o.valid || state_q[abandon_o.tid] == TS_PARKED)
-  `EEL_ASSERT(RStageFromIssue, valid_q[StR] |-> $past(issue) && $past(sel_tid) == tid_q[StR])
+  `EEL_ASSERT(RStageFromIssue, valid_q[StR] |-> $past(issue || write_issue || op_issue) && $past(tid_d[StR])
+                              == tid_q[StR])
   `EEL_ASSERT(PipeE1, valid_q[StE1] |-> $past(pipe_o[StR].valid) && $past(pipe_o[StR].tid)
                       == tid_q[StE1])
   `EEL_ASSERT(PipeE2, valid_q[StE2] |-> $past(pipe_o[StE1].valid) && $past(pipe_o[StE1].tid)
@@ -550,6 +888,12 @@ module eel_sched
   `EEL_ASSERT(PipeW, valid_q[StW] |-> $past(pipe_o[StE3].valid) && $past(pipe_o[StE3].tid)
                      == tid_q[StW])
   `EEL_ASSERT(WdecInW, !wdec_i.valid || (valid_q[StW] && wdec_i.tid == tid_q[StW]))
+  `EEL_ASSERT(WriteOwnTurn, !write_slot || write_tid == turn_q)
+  `EEL_ASSERT(WriteAfterFirst, valid_q[StR] && mwr_q[StR] |-> valid_q[StW] && first_q[StW]
+                               && tid_q[StW] == tid_q[StR])
+  `EEL_ASSERT(WriteNeverKilled, !(wdec_kill[tid_q[StE2]] && valid_q[StE2] && mwr_q[StE2]))
+  `EEL_ASSERT(WriteOnlyMemop, !write_slot || memop_e3_q.uop.mem.memop)
+  `EEL_ASSERT(FirstNotWrite, (first_q & mwr_q) == '0)
   `EEL_ASSERT_KNOWN(PopKnown, {pop_valid_o, pop_tid_o})
   `EEL_ASSERT_KNOWN(PipeKnown, pipe_o)
   `EEL_ASSERT_KNOWN(StateKnown, state_o)
@@ -559,6 +903,7 @@ module eel_sched
     `EEL_ASSERT(AbsentHalted, exists[t] || state_q[t] == TS_HALTED)
     `EEL_ASSERT(StepOnePacket, !(step_q[t] && in_flight[t] && grant[t]))
     `EEL_ASSERT(MemopOwnTurn, !(grant[t] && memop_head[t] && turn_q != tid_t'(t)))
+    `EEL_ASSERT(NothingBetweenPasses, !(grant[t] && write_due[t]))
   end
 `endif
 

@@ -32,7 +32,8 @@ module tb_fetch;
       .pop_valid_i(pop_valid),
       .pop_tid_i(pop_tid),
       .head_valid_o(head_valid),
-      .head_pkt_o(head_pkt)
+      .head_pkt_o(head_pkt),
+      .vec_ready_o()
   );
 
   always #5 clk = ~clk;

@@ -4,6 +4,7 @@ module tb_du;
   logic                     clk_i = 1'b0;
   logic                     rst_ni = 1'b0;
   uop_t                     r_uop_i;
+  logic                     r_mwr_i;
   pipe_t                    pipe_i;
   opnd_t                    opnd_i;
   logic [NumPreds-1:0][7:0] preds_i;
@@ -31,6 +32,7 @@ module tb_du;
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .r_uop_i(r_uop_i),
+    .r_mwr_i(r_mwr_i),
     .pipe_i(pipe_i),
     .opnd_i(opnd_i),
     .preds_i(preds_i),
@@ -159,6 +161,15 @@ module tb_du;
     endcase
   endfunction
 
+  function automatic logic [31:0] ref_memop(memop_e op, logic [31:0] old, logic [31:0] operand);
+    case (op)
+      MOP_ADD: return old + operand;
+      MOP_SUB: return old - operand;
+      MOP_AND: return old & operand;
+      default: return old | operand;
+    endcase
+  endfunction
+
   // the few ALU32 operations that check the D-slot wiring
   function automatic void ref_alu(input uop_t u, input logic [31:0] a, input logic [31:0] b,
                                   input logic [NumPreds-1:0][7:0] preds, input bit sel,
@@ -202,6 +213,11 @@ module tb_du;
     rsp_code_e   code;
     logic [63:0] rdata;
     logic [7:0]  pred;
+    bit          mwr;
+    bit          locked;
+    logic [31:0] old;
+    logic [31:0] operand;
+    logic [31:0] lock_addr;
   } packet_t;
 
   function automatic rsp_code_e random_code(int retry_pct, int error_pct);
@@ -317,9 +333,9 @@ module tb_du;
     end else begin
       u.cls = UC_MEM;
       kind = $urandom_range(99);
-      u.mem.load = kind < 55;
-      u.mem.store = (kind >= 55) && (kind < 95);
-      u.mem.memop = kind >= 95;
+      u.mem.load = kind < 50;
+      u.mem.store = (kind >= 50) && (kind < 85);
+      u.mem.memop = kind >= 85;
       u.mem.sign = $urandom_range(1) != 0;
       u.mem.size = u.mem.memop ? mem_size_e'($urandom_range(2)) : mem_size_e'($urandom_range(3));
       u.mem.mode = u.mem.memop ? AM_IMM : addr_mode_e'($urandom_range(5));
@@ -340,13 +356,22 @@ module tb_du;
         u.d = random_reg(u.mem.size == SZ_D);
         u.d_long = 1'b1;
       end
+      if (u.mem.memop) begin
+        u.mem.mop = memop_e'($urandom_range(3));
+        u.mem.mop_imm = $urandom_range(1) != 0;
+        u.aux = 5'($urandom);
+        u.c = random_reg(1'b0);
+        if ($urandom_range(3) == 0) p.c[31:0] = 32'hFFFF_FFFF - 32'($urandom_range(3));
+        p.en = 1'b1;
+        p.other_code = RSP_OK;
+      end
     end
     p.uop = u;
     return p;
   endfunction
 
   function automatic bit is_mem(packet_t p);
-    return p.valid && (p.uop.cls == UC_MEM)
+    return p.valid && !p.mwr && (p.uop.cls == UC_MEM)
         && (p.uop.mem.load || p.uop.mem.store || p.uop.mem.memop);
   endfunction
 
@@ -362,7 +387,26 @@ module tb_du;
   endfunction
 
   function automatic bit is_access(packet_t p);
-    return is_mem(p) && (p.uop.mem.load || p.uop.mem.store) && p.en && !e1_fault(p);
+    return is_mem(p) && p.en && !e1_fault(p);
+  endfunction
+
+  // write micro-op of a memop first pass that is entering W
+  function automatic packet_t write_of(packet_t first);
+    packet_t     p;
+    logic [31:0] addr;
+    logic [31:0] next;
+    p = random_packet(first.tid);
+    p.uop = first.uop;
+    p.mwr = 1'b1;
+    p.other_fault = 1'b0;
+    p.other_code = RSP_OK;
+    ref_agu(first.uop.mem.mode, first.uop.mem.size, first.a[31:0], first.b[31:0], first.uop.imm,
+            first.cs, addr, next);
+    p.locked = is_access(first) && first.sent && (first.code == RSP_OK);
+    p.old = first.rdata[31:0];
+    p.operand = first.uop.mem.mop_imm ? 32'(first.uop.aux) : first.c[31:0];
+    p.lock_addr = addr;
+    return p;
   endfunction
 
   // pipeline model
@@ -394,6 +438,9 @@ module tb_du;
   int cover_abandon;
   int cover_killed_request;
   int cover_cmp;
+  int cover_lock_ok;
+  int cover_unlock[4];
+  int cover_write_removed;
 
   task automatic drive_inputs();
     packet_t e1;
@@ -406,6 +453,7 @@ module tb_du;
       pipe_i[s].tid = stage[s].valid ? stage[s].tid : tid_t'($urandom);
     end
 
+    r_mwr_i = stage[StR].valid ? stage[StR].mwr : ($urandom_range(7) == 0);
     if (stage[StR].valid) begin
       r_uop_i = stage[StR].uop;
     end else begin
@@ -420,7 +468,8 @@ module tb_du;
     opnd_i.c = e1.c;
     cs_i = e1.cs;
     en_e1_i = e1.valid ? e1.en : ($urandom_range(1) != 0);
-    req_ok_e1_i = e1.valid ? !e1_fault(e1) : ($urandom_range(1) != 0);
+    if (e1.valid && !e1.mwr) req_ok_e1_i = !e1_fault(e1);
+    else req_ok_e1_i = $urandom_range(1) != 0;
     for (int k = 0; k < NumPreds; k++) preds_i[k] = 8'($urandom);
 
     dmem_rsp_i = rsp_pipe[0];
@@ -430,7 +479,7 @@ module tb_du;
     if (w.valid) begin
       my_code = RSP_OK;
       if (is_access(w)) my_code = w.replay ? RSP_OK : w.code;
-      fault = e1_fault(w);
+      fault = !w.mwr && e1_fault(w);
       wdec_i.valid = 1'b1;
       wdec_i.tid = w.tid;
       wdec_i.pc = $urandom;
@@ -484,14 +533,22 @@ module tb_du;
       spent_tid = p.tid;
       cover_replay_hit++;
     end
-    expect_bit = is_access(p) && !p.replay;
+    expect_bit = (is_access(p) && !p.replay) || (p.valid && p.mwr && p.locked);
     `CHECK(dmem_req_o.valid == expect_bit, "dmem_req_o.valid")
-    if (expect_bit && dmem_req_o.valid) begin
+    if (expect_bit && dmem_req_o.valid && p.mwr) begin
+      `CHECK(dmem_req_o.we && dmem_req_o.unlock && !dmem_req_o.lock, "write-unlock kind")
+      `CHECK(dmem_req_o.size == p.uop.mem.size && dmem_req_o.tid == p.tid, "write-unlock size")
+      `CHECK(dmem_req_o.addr == p.lock_addr, "write-unlock addr")
+      `CHECK(dmem_req_o.wdata == ref_truncate(p.uop.mem.size,
+                                              64'(ref_memop(p.uop.mem.mop, p.old, p.operand))),
+             "write-unlock data")
+      cover_unlock[p.uop.mem.mop]++;
+    end else if (expect_bit && dmem_req_o.valid) begin
+      `CHECK(dmem_req_o.lock == p.uop.mem.memop && !dmem_req_o.unlock, "dmem_req_o lock")
       `CHECK(dmem_req_o.we == p.uop.mem.store, "dmem_req_o.we")
       `CHECK(dmem_req_o.size == p.uop.mem.size, "dmem_req_o.size")
       `CHECK(dmem_req_o.tid == p.tid, "dmem_req_o.tid")
       `CHECK(dmem_req_o.addr == addr, "dmem_req_o.addr")
-      `CHECK(!dmem_req_o.lock && !dmem_req_o.unlock, "dmem_req_o lock")
       if (p.uop.mem.store) begin
         `CHECK(dmem_req_o.wdata == ref_truncate(p.uop.mem.size, p.c), "dmem_req_o.wdata")
       end
@@ -551,8 +608,19 @@ module tb_du;
     if (expect_bit) begin
       `CHECK(stat_w_o.code == (p.replay ? RSP_OK : p.code), "stat_w_o.code")
     end
+    if (is_access(p) && p.uop.mem.memop && (p.code == RSP_OK)) cover_lock_ok++;
+    expect_bit = p.valid && p.mwr && p.locked;
+    if (expect_bit) begin
+      `CHECK(st_w_o.en && st_w_o.addr == p.lock_addr && st_w_o.size == p.uop.mem.size,
+             "st_w_o of the write-unlock")
+      `CHECK(st_w_o.data == ref_truncate(p.uop.mem.size,
+                                         64'(ref_memop(p.uop.mem.mop, p.old, p.operand))),
+             "st_w_o.data of the write-unlock")
+    end
     expect_bit = is_access(p) && p.uop.mem.store && (p.code == RSP_OK);
-    `CHECK(st_w_o.en == expect_bit, "st_w_o.en")
+    if (!(p.valid && p.mwr && p.locked)) begin
+      `CHECK(st_w_o.en == expect_bit, "st_w_o.en")
+    end
     if (expect_bit) begin
       `CHECK(st_w_o.addr == addr && st_w_o.size == p.uop.mem.size, "st_w_o.addr")
       `CHECK(st_w_o.data == ref_truncate(p.uop.mem.size, p.c), "st_w_o.data")
@@ -566,7 +634,7 @@ module tb_du;
     rsp = '0;
     if (dmem_req_o.valid) begin
       rsp.valid = 1'b1;
-      rsp.code = random_code(20, 5);
+      rsp.code = dmem_req_o.unlock ? RSP_OK : random_code(20, 5);
       rsp.rdata = dmem_req_o.we ? 64'd0 : ref_truncate(dmem_req_o.size, {$urandom, $urandom});
       stage[StE2].sent = 1'b1;
       stage[StE2].code = rsp.code;
@@ -603,7 +671,7 @@ module tb_du;
       saved[w.tid] = w;
       saved[w.tid].replay = 1'b0;
       saved[w.tid].sent = 1'b0;
-      saved[w.tid].other_code = random_code(15, 3);
+      saved[w.tid].other_code = w.uop.mem.memop ? RSP_OK : random_code(15, 3);
       has_saved[w.tid] = 1'b1;
     end
     if (abandon_i.valid) begin
@@ -618,6 +686,7 @@ module tb_du;
       for (int s = StR; s <= StE3; s++) begin
         if (stage[s].valid && (stage[s].tid == removed_tid)) begin
           if ((s == StE2) && stage[s].sent) cover_killed_request++;
+        if (stage[s].mwr) cover_write_removed++;
           stage[s].valid = 1'b0;
         end
       end
@@ -635,7 +704,12 @@ module tb_du;
     stage[StR] = '{default: '0, other_code: RSP_OK, code: RSP_OK};
     for (int t = 0; t < MaxThreads; t++) order.push_back(t);
     order.shuffle();
-    if ($urandom_range(99) < 85) begin
+
+    // the write micro-op enters R as its first pass enters W, and the
+    // thread issues nothing else in between
+    if (stage[StW].valid && is_mem(stage[StW]) && stage[StW].uop.mem.memop) begin
+      stage[StR] = write_of(stage[StW]);
+    end else if ($urandom_range(99) < 85) begin
       for (int k = 0; k < MaxThreads; k++) begin
         packet_t candidate;
         bit      busy;
@@ -644,7 +718,14 @@ module tb_du;
         candidate = has_saved[pick] ? saved[pick] : random_packet(tid_t'(pick));
         busy = (stage[StE1].valid && (stage[StE1].tid == tid_t'(pick)))
             || (stage[StE2].valid && (stage[StE2].tid == tid_t'(pick)));
-        if (candidate.uop.mem.store && (candidate.uop.cls == UC_MEM) && busy) continue;
+        if ((candidate.uop.mem.store || candidate.uop.mem.memop) && (candidate.uop.cls == UC_MEM)
+            && busy) continue;
+        if (stage[StE1].valid && (stage[StE1].tid == tid_t'(pick)) && is_mem(stage[StE1])
+            && stage[StE1].uop.mem.memop) continue;
+        if (stage[StE2].valid && (stage[StE2].tid == tid_t'(pick)) && is_mem(stage[StE2])
+            && stage[StE2].uop.mem.memop) continue;
+        if (stage[StE3].valid && (stage[StE3].tid == tid_t'(pick)) && is_mem(stage[StE3])
+            && stage[StE3].uop.mem.memop) continue;
         stage[StR] = candidate;
         has_saved[pick] = 1'b0;
         break;
@@ -723,6 +804,7 @@ module tb_du;
     rsp_pipe[0] = '0;
     rsp_pipe[1] = '0;
     r_uop_i = '0;
+    r_mwr_i = 1'b0;
     pipe_i = '0;
     opnd_i = '0;
     preds_i = '0;
@@ -753,7 +835,9 @@ module tb_du;
                && (cover_brev > 0) && (cover_misalign > 0) && (cover_sign_byte > 0)
                && (cover_sign_half > 0) && (cover_keep > 0) && (cover_replay_hit > 0)
                && (cover_replay_return > 0) && (cover_abandon > 0)
-               && (cover_killed_request > 0) && (cover_stores > 0) && (cover_cmp > 0);
+               && (cover_killed_request > 0) && (cover_stores > 0) && (cover_cmp > 0)
+               && (cover_lock_ok > 0) && (cover_write_removed > 0) && (cover_unlock[0] > 0)
+               && (cover_unlock[1] > 0) && (cover_unlock[2] > 0) && (cover_unlock[3] > 0);
 
     $display("circular wraps up %0d down %0d with |I| >= L %0d, bit-reverse %0d, misaligned %0d",
              cover_circ_up, cover_circ_down, cover_circ_large, cover_brev, cover_misalign);
@@ -762,6 +846,9 @@ module tb_du;
     $display("replay kept %0d, hit in E2 %0d, returned %0d, abandons %0d, killed requests %0d",
              cover_keep, cover_replay_hit, cover_replay_return, cover_abandon,
              cover_killed_request);
+    $display("memop lock-reads answered OK %0d, write-unlocks add %0d sub %0d and %0d or %0d, write micro-ops removed %0d",
+             cover_lock_ok, cover_unlock[0], cover_unlock[1], cover_unlock[2], cover_unlock[3],
+             cover_write_removed);
     if (!coverage_ok) begin
       $display("ERROR coverage goal missed");
       errors++;

@@ -77,7 +77,11 @@ module tb_flow;
     .sched_wr_data_o(sched_wr_data),
     .rf_trace_i(rf_trace),
     .st_w_i(st_w),
-    .trace_o(trace)
+    .trace_o(trace),
+    .irq_ie_o(),
+    .evb_o(),
+    .run_o(),
+    .dbg_rsp_o()
   );
 
   // pipeline with the removal rules of the scheduler

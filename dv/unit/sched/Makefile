@@ -16,6 +16,7 @@ lint:
 	slang -q -I $(RTL) $(RTL)/eel_pkg.sv $(RTL)/eel_sched.sv --top eel_sched
 
 $(BUILD)/t%/Vtb_sched: $(SRCS)
+	mkdir -p $(BUILD)
 	verilator $(VFLAGS) -GNUM_THREADS=$* --Mdir $(BUILD)/t$* -o Vtb_sched $(SRCS) > $(BUILD)/t$*.build.log
 
 run: lint $(BUILD)/t4/Vtb_sched $(BUILD)/t2/Vtb_sched

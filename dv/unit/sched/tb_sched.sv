@@ -11,6 +11,8 @@ module tb_sched
     int   issued;
     int   removed;
     logic wake;
+    bit   first;
+    bit   mwr;
     pkt_t pkt;
   } flight_t;
 
@@ -56,7 +58,9 @@ module tb_sched
     .abandon_o       (abandon),
     .perf_issue_o    (perf_issue),
     .perf_issue_tid_o(perf_issue_tid),
-    .perf_empty_o    (perf_empty)
+    .perf_empty_o    (perf_empty),
+    .vec_sel_o       (),
+    .vec_issue_o     ()
   );
 
   initial clk = 1'b0;
@@ -82,6 +86,7 @@ module tb_sched
   bit            stepping      [MaxThreads];
   bit            woken         [MaxThreads];
   bit            replay        [MaxThreads];
+  bit            after_write   [MaxThreads];
   flight_t       flight        [$];
   bit            redirect_due  [MaxThreads];
   bit            head_gone     [MaxThreads];
@@ -97,6 +102,11 @@ module tb_sched
   int            steps_done;
   int            hazard_stalls;
   int            memop_holds;
+  int            early_wake_holds;
+  int            after_write_holds;
+  int            write_issues;
+  int            write_removed;
+  int            write_redirected;
   int            resv_eligible;
   int            resv_wait;
   int            resv_worst;
@@ -141,6 +151,28 @@ module tb_sched
     pkt.has_store  = pkt.has_mem && chance(40) != 0;
     pkt.has_memop  = pkt.has_mem && !pkt.has_store && chance(memop_pct) != 0;
     pkt.is_wait    = chance(2) != 0;
+    if (pkt.has_memop) begin
+      int slot;
+      slot                     = SlotD0 + $urandom_range(1);
+      pkt.uop[slot].cls        = UC_MEM;
+      pkt.uop[slot].mem.memop  = 1'b1;
+      pkt.uop[slot].mem.size   = mem_size_e'($urandom_range(2));
+      pkt.uop[slot].mem.mop    = memop_e'($urandom_range(3));
+      pkt.uop[slot].imm        = $urandom();
+      pkt.uop[slot].a          = '{en: 1'b1, pair: 1'b0, id: reg_id_t'($urandom_range(31))};
+    end
+    return pkt;
+  endfunction
+
+  // write micro-op of a memop packet: only its memop slot, no scoreboard masks
+  function automatic pkt_t write_of(pkt_t first);
+    pkt_t pkt;
+    pkt         = '0;
+    pkt.mwr     = 1'b1;
+    pkt.is_wait = first.is_wait;
+    for (int slot = SlotD0; slot <= SlotD1; slot++) begin
+      if (first.uop[slot].mem.memop) pkt.uop[slot] = first.uop[slot];
+    end
     return pkt;
   endfunction
 
@@ -239,7 +271,10 @@ module tb_sched
       wdec.valid = 1'b1;
       wdec.tid   = flight[w].tid;
       wdec.pc    = flight[w].pkt.pc;
-      if (roll < park_pct) begin
+      if (flight[w].mwr) begin
+        wdec.commit  = 1'b1;
+        wdec.is_wait = flight[w].pkt.is_wait;
+      end else if (roll < park_pct) begin
         wdec.park = 1'b1;
       end else if (roll < park_pct + exc_pct) begin
         wdec.exc   = 1'b1;
@@ -289,10 +324,32 @@ module tb_sched
     thread_state_e next_state   [MaxThreads];
     bit            abandon_done;
     int            w;
+    bit            woken_hold   [MaxThreads];
+    bit            record_woken [MaxThreads];
+    int            e3;
+    bit            write_slot;
+    bit            write_issue;
 
     for (int t = 0; t < MaxThreads; t++) begin
       kill_w[t] = wdec.valid && (wdec.park || wdec.exc) && wdec.tid == tid_t'(t);
     end
+
+    // woken as the memop hold sees it, from the wakes recorded up to the last cycle
+    for (int t = 0; t < MaxThreads; t++) begin
+      woken_hold[t]   = replay[t] || (model_state[t] == TS_PARKED && woken[t]);
+      record_woken[t] = 0;
+    end
+    foreach (flight[i]) begin
+      if (present(flight[i]) && age(flight[i]) >= 4 && flight[i].wake) begin
+        woken_hold[flight[i].tid]   = 1;
+        record_woken[flight[i].tid] = 1;
+      end
+    end
+
+    // a first pass in E3 gives this turn to its write micro-op
+    e3          = in_stage(StE3);
+    write_slot  = e3 >= 0 && flight[e3].first;
+    write_issue = write_slot && !kill_w[flight[e3].tid];
 
     // wake record, from the cycle the requests leave in E2
     foreach (flight[i]) begin
@@ -305,7 +362,10 @@ module tb_sched
       bit exp_valid;
       i         = in_stage(s);
       exp_valid = i >= 0;
-      if (exp_valid && s <= StE1 && redirect.valid && redirect.tid == flight[i].tid) exp_valid = 0;
+      if (exp_valid && s <= StE1 && redirect.valid && redirect.tid == flight[i].tid &&
+          !flight[i].mwr) begin
+        exp_valid = 0;
+      end
       if (pipe[s].valid !== exp_valid || (exp_valid && pipe[s].tid !== flight[i].tid)) begin
         fail($sformatf(
              "stage %0d expected %0b/%0d got %0b/%0d",
@@ -328,15 +388,28 @@ module tb_sched
       hold |= halt_pending[t] || run_ctl.halt[t];
       hold |= stepping[t] && busy(tid_t'(t));
       hold |= wait_pending(tid_t'(t));
-      if (head_valid[t] && head_pkt[t].has_memop && !replay[t] &&
+      foreach (flight[i]) begin
+        if (flight[i].tid == tid_t'(t) && present(flight[i]) && flight[i].first &&
+            age(flight[i]) <= 4) begin
+          hold = 1;
+        end
+      end
+      if (head_valid[t] && head_pkt[t].has_memop &&
           !(sched_cfg.resv_en && sched_cfg.resv_tid == tid_t'(t))) begin
+        bit other_woken;
         bit other_replay;
+        other_woken  = 0;
         other_replay = 0;
         for (int u = 0; u < MaxThreads; u++) begin
-          if (u != t && replay[u]) other_replay = 1;
+          if (u != t && woken_hold[u]) other_woken = 1;
+          if (u != t && (replay[u] || (model_state[u] == TS_PARKED && woken[u]))) other_replay = 1;
         end
-        if (other_replay) begin
-          if (!hold) memop_holds++;
+        if ((!replay[t] && other_woken) || after_write[t]) begin
+          if (!hold) begin
+            memop_holds++;
+            if (after_write[t]) after_write_holds++;
+            else if (!other_replay) early_wake_holds++;
+          end
           hold = 1;
         end
       end
@@ -349,7 +422,9 @@ module tb_sched
     sel     = 0;
     own     = 0;
     sel_tid = turn;
-    if (ready_early[turn]) begin
+    if (write_slot) begin
+      if (flight[e3].tid != turn) fail("write micro-op outside its thread's turn");
+    end else if (ready_early[turn]) begin
       sel = 1;
       own = 1;
     end else if (sched_cfg.dynamic && !(sched_cfg.resv_en && sched_cfg.resv_tid == turn)) begin
@@ -372,7 +447,8 @@ module tb_sched
         "issue expected %0b/%0d got %0b/%0d (turn %0d)", do_issue, sel_tid, pop_valid, pop_tid, turn
         ));
     end
-    if (perf_issue !== do_issue || perf_empty !== !do_issue || (do_issue && perf_issue_tid !== sel_tid)) begin
+    if (perf_issue !== do_issue || perf_empty !== !(do_issue || write_issue) ||
+        (do_issue && perf_issue_tid !== sel_tid)) begin
       fail("perf outputs");
     end
     if (do_issue && sched_cfg.resv_en && sel_tid == sched_cfg.resv_tid && sel_tid != turn) begin
@@ -399,7 +475,9 @@ module tb_sched
     abandon_done = 0;
     for (int t = 0; t < MaxThreads; t++) begin
       bit at_w;
+      bit first_w;
       at_w          = wdec.valid && wdec.tid == tid_t'(t);
+      first_w       = at_w && wdec.commit && in_stage(StW) >= 0 && flight[in_stage(StW)].first;
       next_state[t] = model_state[t];
       case (model_state[t])
         TS_HALTED: begin
@@ -416,10 +494,10 @@ module tb_sched
             w             = in_stage(StW);
             woken[t]      = flight[w].wake;
             parks++;
-          end else if (at_w && stepping[t] && (wdec.commit || wdec.exc)) begin
+          end else if (at_w && stepping[t] && (wdec.commit || wdec.exc) && !first_w) begin
             next_state[t] = TS_HALTED;
             steps_done++;
-          end else if (at_w && wdec.commit && wdec.is_wait) begin
+          end else if (at_w && wdec.commit && wdec.is_wait && !first_w) begin
             next_state[t] = TS_WAITING;
             waits++;
           end else if (halt_pending[t] && !busy(tid_t'(t))) begin
@@ -473,8 +551,14 @@ module tb_sched
       int a;
       a = age(flight[i]);
       if (!present(flight[i])) continue;
-      if (redirect.valid && redirect.tid == flight[i].tid && a <= 2) flight[i].removed = cycle + 1;
-      if (kill_w[flight[i].tid] && a <= 4) flight[i].removed = cycle + 1;
+      if (redirect.valid && redirect.tid == flight[i].tid && a <= 2) begin
+        if (flight[i].mwr) write_redirected++;
+        else flight[i].removed = cycle + 1;
+      end
+      if (kill_w[flight[i].tid] && a <= 4) begin
+        if (flight[i].mwr) write_removed++;
+        flight[i].removed = cycle + 1;
+      end
     end
     if (wdec.valid && (wdec.park || wdec.exc)) redirect_due[wdec.tid] = 1;
     if (redirect.valid) head_gone[redirect.tid] = 1;
@@ -486,6 +570,8 @@ module tb_sched
       entry.issued  = cycle;
       entry.removed = -1;
       entry.wake    = 0;
+      entry.first   = head_pkt[sel_tid].has_memop;
+      entry.mwr     = 0;
       entry.pkt     = head_pkt[sel_tid];
       flight.push_back(entry);
       issued[sel_tid]++;
@@ -493,6 +579,22 @@ module tb_sched
       head_gone[sel_tid] = 1;
     end
     if (sel && !own) last_steal = sel_tid;
+    if (write_issue) begin
+      flight_t entry;
+      entry.tid     = flight[e3].tid;
+      entry.issued  = cycle;
+      entry.removed = -1;
+      entry.wake    = 0;
+      entry.first   = 0;
+      entry.mwr     = 1;
+      entry.pkt     = write_of(flight[e3].pkt);
+      flight.push_back(entry);
+      write_issues++;
+    end
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (write_issue && flight[e3].tid == tid_t'(t)) after_write[t] = 1;
+      else if (turn == tid_t'(t)) after_write[t] = 0;
+    end
 
     // retire
     while (flight.size() > 0 && (cycle + 1 - flight[0].issued > NumStages ||
@@ -583,6 +685,7 @@ module tb_sched
       stepping[t]     = 0;
       woken[t]        = 0;
       replay[t]       = 0;
+      after_write[t]  = 0;
       redirect_due[t] = 0;
       head_gone[t]    = 0;
       issued[t]       = 0;
@@ -603,7 +706,14 @@ module tb_sched
     for (int t = 0; t < NUM_THREADS; t++) $display("  issued[%0d] %0d", t, issued[t]);
     $display("  steals %0d parks %0d abandons %0d waits %0d steps %0d", steals, parks, abandons,
              waits, steps_done);
-    $display("  hazard stalls %0d memop holds %0d", hazard_stalls, memop_holds);
+    $display("  hazard stalls %0d memop holds %0d (early wake %0d, after write %0d)", hazard_stalls,
+             memop_holds, early_wake_holds, after_write_holds);
+    $display("  write micro-ops %0d, removed %0d, kept through a redirect %0d", write_issues,
+             write_removed, write_redirected);
+    if (write_issues == 0 || write_removed == 0 || after_write_holds == 0 || early_wake_holds == 0)
+    begin
+      fail("memop coverage goal missed");
+    end
     $display("  reserved thread: ready cycles %0d issues %0d longest interval %0d", resv_eligible,
              resv_issues, resv_worst);
     if (errors == 0) $display("PASS");

@@ -1,0 +1,433 @@
+module tb_ctl
+  import eel_pkg::*;
+#(
+  parameter int unsigned NUM_THREADS = 4,
+  parameter int unsigned NUM_GPRS = 32
+);
+
+  localparam logic [1:0] RespOkay = 2'd0;
+  localparam logic [1:0] RespSlverr = 2'd2;
+  localparam logic [1:0] RespDecerr = 2'd3;
+  localparam int unsigned Timeout = 200;
+
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
+
+  logic                          awvalid = 1'b0;
+  logic                          awready;
+  logic [AxiAddrW-1:0]           awaddr = '0;
+  logic                          wvalid = 1'b0;
+  logic                          wready;
+  logic [31:0]                   wdata = '0;
+  logic [3:0]                    wstrb = '0;
+  logic                          bvalid;
+  logic                          bready = 1'b0;
+  logic [1:0]                    bresp;
+  logic                          arvalid = 1'b0;
+  logic                          arready;
+  logic [AxiAddrW-1:0]           araddr = '0;
+  logic                          rvalid;
+  logic                          rready = 1'b0;
+  logic [31:0]                   rdata;
+  logic [1:0]                    rresp;
+
+  logic [NumIrq-1:0]             irq = '0;
+  irq_req_t [MaxThreads-1:0]     irq_req;
+  dbg_req_t                      dbg_req;
+  dbg_rsp_t                      dbg_rsp = '0;
+  run_ctl_t                      run_ctl;
+  sched_cfg_t                    sched_cfg;
+  thread_state_e [MaxThreads-1:0] state = {MaxThreads{TS_HALTED}};
+  logic [MaxThreads-1:0][31:0]   pc = '0;
+  logic                          pc_wr_valid;
+  tid_t                          pc_wr_tid;
+  logic [31:0]                   pc_wr_data;
+
+  int unsigned                   errors = 0;
+  int unsigned                   checks = 0;
+
+  eel_ctl #(
+    .NUM_THREADS(NUM_THREADS),
+    .NUM_GPRS(NUM_GPRS)
+  ) u_dut (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .s_axi_awvalid_i(awvalid),
+    .s_axi_awready_o(awready),
+    .s_axi_awaddr_i(awaddr),
+    .s_axi_wvalid_i(wvalid),
+    .s_axi_wready_o(wready),
+    .s_axi_wdata_i(wdata),
+    .s_axi_wstrb_i(wstrb),
+    .s_axi_bvalid_o(bvalid),
+    .s_axi_bready_i(bready),
+    .s_axi_bresp_o(bresp),
+    .s_axi_arvalid_i(arvalid),
+    .s_axi_arready_o(arready),
+    .s_axi_araddr_i(araddr),
+    .s_axi_rvalid_o(rvalid),
+    .s_axi_rready_i(rready),
+    .s_axi_rdata_o(rdata),
+    .s_axi_rresp_o(rresp),
+    .irq_i(irq),
+    .irq_req_o(irq_req),
+    .dbg_req_o(dbg_req),
+    .dbg_rsp_i(dbg_rsp),
+    .run_ctl_o(run_ctl),
+    .sched_cfg_o(sched_cfg),
+    .sched_wr_valid_i(1'b0),
+    .sched_wr_data_i('0),
+    .state_i(state),
+    .pc_wr_valid_o(pc_wr_valid),
+    .pc_wr_tid_o(pc_wr_tid),
+    .pc_wr_data_o(pc_wr_data),
+    .pc_i(pc),
+    .perf_issue_i(1'b0),
+    .perf_issue_tid_i('0),
+    .perf_empty_i(1'b0),
+    .perf_park_i(1'b0),
+    .perf_macs_i('0),
+    .perf_macs_commit_i(1'b0)
+  );
+
+  always #5 clk = ~clk;
+
+  function automatic void fail(input string text);
+    errors++;
+    $display("ERROR at %0t: %s", $time, text);
+  endfunction
+
+  // AXI master
+  task automatic axi_write(input logic [AxiAddrW-1:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb, output logic [1:0] resp);
+    int unsigned waited;
+    bit          aw_done;
+    bit          w_done;
+
+    repeat ($urandom_range(0, 2)) @(posedge clk);
+    awvalid <= 1'b1;
+    awaddr  <= addr;
+    wvalid  <= 1'b1;
+    wdata   <= data;
+    wstrb   <= strb;
+    aw_done = 0;
+    w_done = 0;
+    waited = 0;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (awvalid && awready) begin
+        aw_done = 1;
+        awvalid <= 1'b0;
+      end
+      if (wvalid && wready) begin
+        w_done = 1;
+        wvalid <= 1'b0;
+      end
+      if (++waited > Timeout) begin
+        fail($sformatf("write %03h not accepted", addr));
+        return;
+      end
+    end
+    bready <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      if (++waited > Timeout) begin
+        fail($sformatf("write %03h has no response", addr));
+        return;
+      end
+    end while (!bvalid);
+    resp = bresp;
+    bready <= 1'b0;
+  endtask
+
+  task automatic axi_read(input logic [AxiAddrW-1:0] addr, output logic [31:0] data,
+                          output logic [1:0] resp);
+    int unsigned waited;
+
+    repeat ($urandom_range(0, 2)) @(posedge clk);
+    arvalid <= 1'b1;
+    araddr  <= addr;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      if (++waited > Timeout) begin
+        fail($sformatf("read %03h not accepted", addr));
+        return;
+      end
+    end while (!arready);
+    arvalid <= 1'b0;
+    rready  <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      if (++waited > Timeout) begin
+        fail($sformatf("read %03h has no response", addr));
+        return;
+      end
+    end while (!rvalid);
+    data = rdata;
+    resp = rresp;
+    rready <= 1'b0;
+  endtask
+
+  task automatic expect_write(input logic [AxiAddrW-1:0] addr, input logic [31:0] data,
+                              input logic [1:0] want);
+    logic [1:0] resp;
+    axi_write(addr, data, 4'hF, resp);
+    checks++;
+    if (resp !== want) fail($sformatf("write %03h answered %0d, expected %0d", addr, resp, want));
+  endtask
+
+  task automatic expect_read(input logic [AxiAddrW-1:0] addr, input logic [31:0] want_data,
+                             input logic [1:0] want);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axi_read(addr, data, resp);
+    checks++;
+    if (resp !== want) begin
+      fail($sformatf("read %03h answered %0d, expected %0d", addr, resp, want));
+    end else if (want == RespOkay && data !== want_data) begin
+      fail($sformatf("read %03h gave %08h, expected %08h", addr, data, want_data));
+    end
+  endtask
+
+  // routing model
+  logic [NumIrq-1:0] enable_m;
+  logic [NumIrq-1:0][1:0] target_m;
+  logic [NumIrq-1:0][3:0] prio_m;
+
+  function automatic irq_req_t route(input logic [NumIrq-1:0] lines, input int t);
+    irq_req_t best;
+    int       best_prio;
+    best = '0;
+    best_prio = -1;
+    if (t >= NUM_THREADS) return best;
+    for (int k = 0; k < NumIrq; k++) begin
+      if (lines[k] && enable_m[k] && target_m[k] == 2'(t) && int'(prio_m[k]) > best_prio) begin
+        best_prio = int'(prio_m[k]);
+        best.valid = 1'b1;
+        best.line = IrqLineW'(k);
+      end
+    end
+    return best;
+  endfunction
+
+  // the request follows the line two cycles later
+  logic [NumIrq-1:0] irq_d1 = '0;
+  logic [NumIrq-1:0] irq_d2 = '0;
+  bit                route_check = 0;
+  int unsigned       route_hits = 0;
+
+  always @(posedge clk) begin
+    irq_d1 <= irq;
+    irq_d2 <= irq_d1;
+    if (route_check) begin
+      for (int t = 0; t < MaxThreads; t++) begin
+        irq_req_t want;
+        want = route(irq_d2, t);
+        checks++;
+        if (irq_req[t].valid !== want.valid ||
+            (want.valid && irq_req[t].line !== want.line)) begin
+          fail($sformatf("thread %0d request %0d/%0d, expected %0d/%0d", t, irq_req[t].valid,
+                         irq_req[t].line, want.valid, want.line));
+        end
+        if (want.valid) route_hits++;
+      end
+    end
+  end
+
+  function automatic logic [31:0] cfg_word(input logic [3:0] prio, input logic [1:0] target);
+    return (32'(prio) << 4) | 32'(target);
+  endfunction
+
+  task automatic configure(input bit dense);
+    for (int k = 0; k < NumIrq; k++) begin
+      target_m[k] = 2'($urandom_range(0, 3));
+      prio_m[k] = dense ? 4'($urandom_range(6, 7)) : 4'($urandom_range(0, 15));
+      expect_write(12'h180 + 12'(4 * k), cfg_word(prio_m[k], target_m[k]) | 32'hFFFF_FF0C,
+                   RespOkay);
+    end
+    enable_m = $urandom();
+    expect_write(12'h100, enable_m, RespOkay);
+    for (int k = 0; k < NumIrq; k++) begin
+      expect_read(12'h180 + 12'(4 * k), cfg_word(prio_m[k], target_m[k]), RespOkay);
+    end
+    expect_read(12'h100, enable_m, RespOkay);
+  endtask
+
+  task automatic routing_phase(input bit dense);
+    irq <= '0;
+    configure(dense);
+    repeat (3) @(posedge clk);
+    route_check = 1;
+    repeat (60) begin
+      @(posedge clk);
+      if ($urandom_range(0, 3) == 0) begin
+        irq <= $urandom() & $urandom();
+      end
+    end
+    route_check = 0;
+    repeat (2) @(posedge clk);
+    expect_read(12'h104, irq, RespOkay);
+    expect_read(12'h108, irq & enable_m, RespOkay);
+  endtask
+
+  // tie on priority goes to the lower line, and masking hides a line
+  task automatic directed_routing();
+    irq <= '0;
+    for (int k = 0; k < NumIrq; k++) begin
+      target_m[k] = 2'd0;
+      prio_m[k] = 4'd5;
+      expect_write(12'h180 + 12'(4 * k), 32'h50, RespOkay);
+    end
+    enable_m = 32'hFFFF_FFFF;
+    expect_write(12'h100, enable_m, RespOkay);
+    irq <= 32'h0000_8100;
+    repeat (3) @(posedge clk);
+    checks++;
+    if (!irq_req[0].valid || irq_req[0].line != 5'd8) fail("tie not given to line 8");
+    enable_m[8] = 1'b0;
+    expect_write(12'h100, enable_m, RespOkay);
+    repeat (3) @(posedge clk);
+    checks++;
+    if (!irq_req[0].valid || irq_req[0].line != 5'd15) fail("masked line 8 still routed");
+    prio_m[20] = 4'd15;
+    expect_write(12'h180 + 12'(4 * 20), 32'hF0, RespOkay);
+    irq <= 32'h0010_8100;
+    repeat (3) @(posedge clk);
+    checks++;
+    if (!irq_req[0].valid || irq_req[0].line != 5'd20) fail("priority 15 on line 20 lost");
+    expect_read(12'h104, 32'h0010_8100, RespOkay);
+    expect_read(12'h108, 32'h0010_8000, RespOkay);
+    irq <= '0;
+    repeat (3) @(posedge clk);
+    checks++;
+    if (irq_req[0].valid) fail("request stayed after the line dropped");
+    expect_read(12'h108, '0, RespOkay);
+
+    // read-only registers and strobes
+    expect_write(12'h104, 32'h1, RespSlverr);
+    expect_write(12'h108, 32'h1, RespSlverr);
+    expect_read(12'h10C, '0, RespDecerr);
+    begin
+      logic [1:0] resp;
+      axi_write(12'h100, 32'h0, 4'h3, resp);
+      checks++;
+      if (resp != RespSlverr) fail("partial strobe accepted");
+      expect_read(12'h100, enable_m, RespOkay);
+    end
+    expect_read(12'h000, CoreId, RespOkay);
+  endtask
+
+  // debug responder
+  logic [31:0] dbg_value;
+  int unsigned dbg_reads = 0;
+  int unsigned dbg_writes = 0;
+  dbg_req_t    dbg_seen;
+  bit          dbg_expect = 0;
+
+  function automatic logic [31:0] window_value(input tid_t tid, input logic cr,
+                                               input logic [4:0] num);
+    return {8'hD0 | 8'(tid), 7'd0, cr, 11'd0, num};
+  endfunction
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      dbg_rsp <= '0;
+      if (dbg_req.valid && rst_n) begin
+        if (!dbg_expect) fail("debug micro-op requested unexpectedly");
+        dbg_seen = dbg_req;
+        repeat ($urandom_range(2, 12)) @(posedge clk);
+        checks++;
+        if (bvalid || rvalid) fail("response given before the micro-op finished");
+        dbg_rsp.valid <= 1'b1;
+        dbg_rsp.data  <= dbg_req.write ? 32'hBAD0_BAD0 :
+                         window_value(dbg_req.tid, dbg_req.cr, dbg_req.num);
+        if (dbg_req.write) dbg_writes++;
+        else dbg_reads++;
+        @(posedge clk);
+        dbg_rsp <= '0;
+      end
+    end
+  end
+
+  task automatic debug_window();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [AxiAddrW-1:0] block;
+      block = 12'h400 + 12'(t * 12'h200);
+      pc[t] = 32'h1000 + 32'(t * 16);
+
+      // not halted
+      state[t] = TS_RUNNING;
+      expect_read(block + 12'h080 + 12'h4, '0, RespSlverr);
+      expect_write(block + 12'h100 + 12'h4 * 12'(CR_STATUS), 32'h1, RespSlverr);
+      expect_read(block + 12'h008, '0, RespSlverr);
+      state[t] = TS_HALTED;
+
+      // reads and writes of registers through the micro-op
+      dbg_expect = 1;
+      for (int n = 0; n < 4; n++) begin
+        int unsigned num;
+        num = $urandom_range(0, NUM_GPRS - 1);
+        expect_read(block + 12'h080 + 12'(4 * num), window_value(tid_t'(t), 1'b0, 5'(num)),
+                    RespOkay);
+        checks++;
+        if (dbg_seen.tid != tid_t'(t) || dbg_seen.cr || dbg_seen.write || dbg_seen.num != 5'(num))
+          fail("read micro-op fields");
+        expect_write(block + 12'h080 + 12'(4 * num), 32'h5A00_0000 + num, RespOkay);
+        checks++;
+        if (dbg_seen.tid != tid_t'(t) || dbg_seen.cr || !dbg_seen.write ||
+            dbg_seen.num != 5'(num) || dbg_seen.data != 32'h5A00_0000 + num)
+          fail("write micro-op fields");
+      end
+      expect_read(block + 12'h100 + 12'h4 * 12'(CR_CAUSE),
+                  window_value(tid_t'(t), 1'b1, 5'(CR_CAUSE)), RespOkay);
+      expect_write(block + 12'h100 + 12'h4 * 12'(CR_EVB), 32'h2000, RespOkay);
+      checks++;
+      if (!dbg_seen.cr || !dbg_seen.write || dbg_seen.num != 5'(CR_EVB)) fail("cr write fields");
+      dbg_expect = 0;
+
+      // answered without a micro-op
+      expect_read(block + 12'h100 + 12'h4 * 12'(CR_PC), pc[t], RespOkay);
+      expect_write(block + 12'h100 + 12'h4 * 12'(CR_PC), 32'h0, RespSlverr);
+      expect_write(block + 12'h100 + 12'h4 * 12'(CR_TID), 32'h0, RespSlverr);
+      expect_read(block + 12'h100 + 12'h4 * 12'd19, '0, RespDecerr);
+      expect_read(block + 12'h100 + 12'h4 * 12'd31, '0, RespDecerr);
+      if (NUM_GPRS < 32) begin
+        expect_read(block + 12'h080 + 12'(4 * NUM_GPRS), '0, RespDecerr);
+      end
+      expect_read(block + 12'h008, pc[t], RespOkay);
+    end
+    if (NUM_THREADS < MaxThreads) begin
+      expect_read(12'h400 + 12'(NUM_THREADS * 12'h200) + 12'h080, '0, RespDecerr);
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    directed_routing();
+    for (int i = 0; i < 12; i++) begin
+      routing_phase(i % 3 == 0);
+    end
+    debug_window();
+
+    repeat (5) @(posedge clk);
+    if (route_hits == 0) fail("no routed request was seen");
+    if (dbg_reads == 0 || dbg_writes == 0) fail("no debug micro-op was seen");
+    $display("checks %0d, routed %0d, debug reads %0d, writes %0d", checks, route_hits, dbg_reads,
+             dbg_writes);
+    if (errors == 0) $display("TB PASS");
+    else $display("TB FAIL %0d errors", errors);
+    $finish;
+  end
+
+endmodule

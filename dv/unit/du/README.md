@@ -4,7 +4,7 @@ The testbench drives one `eel_du` (port 0) through a model of the pipeline stage
 
 ## Stimulus
 
-Each cycle a random thread issues a packet into R, or the slot stays empty. About 20 percent of packets hold an ALU32 operation and 70 percent a load, store or memop in a random mode and size. A store is held back while its thread has a packet in R or E1. Conditions are false for 15 percent of packets, and 4 percent carry a fault from another slot.
+Each cycle a random thread issues a packet into R, or the slot stays empty. About 20 percent of packets hold an ALU32 operation and 70 percent a load, store or memop in a random mode and size. A store or memop is held back while its thread has a packet in R or E1. When a memop first pass enters W, its write micro-op enters R, and the thread issues nothing between the two passes. The write micro-op is given random operands, condition and `req_ok_e1_i`, which the unit must ignore. Conditions are false for 15 percent of packets, and 4 percent carry a fault from another slot.
 
 The memory answers every request two cycles later with RETRY (20 percent), ERROR (5 percent) or OK, and with random load data that is zero beyond the size. The other port of the packet is given its own random code. The W decision follows the priority of the specification, so a load answered OK is often parked by a retry on the other port. A parked thread is woken after zero to six cycles and issues the same packet again, or is abandoned instead (3 percent per cycle).
 
@@ -16,9 +16,11 @@ Circular operands place the base near a buffer that may lie at either end of the
 | --- | --- |
 | E1 | `misalign_e1_o`, `cmp_e1_o` |
 | E2 | every field of `dmem_req_o`, `lane_e2_o`, `base_e2_o`, `pred_e2_o` |
-| W | `ld_w_o` (extension of fresh or kept data), `stat_w_o`, `st_w_o` |
+| W | `ld_w_o` (extension of fresh or kept data), `stat_w_o`, `st_w_o` (also the write-unlock) |
 
-The replay entry is modelled per thread, including the rule that the replay spends the done bit when it reaches E2. The run fails if any of the following was never seen: circular wraps up and down, a wrap with an increment of at least the length, a bit-reversed access, a misaligned access, a negative signed byte and halfword, a stored access, a kept load, a replay returned in W, an abandon, and a request that left from a packet removed in E2.
+A write-unlock is expected exactly when the first pass sent its lock-read and was answered OK. Its address, size and data (the memop result on the lock-read data, truncated to the size) are compared in E2 and on `st_w_o` in W, and the memory always answers it OK.
+
+The replay entry is modelled per thread, including the rule that the replay spends the done bit when it reaches E2. The run fails if any of the following was never seen: circular wraps up and down, a wrap with an increment of at least the length, a bit-reversed access, a misaligned access, a negative signed byte and halfword, a stored access, a kept load, a replay returned in W, an abandon, a request that left from a packet removed in E2, a lock-read answered OK, a write-unlock of each memop operation, and a write micro-op removed with its parked first pass.
 
 ## Running
 
