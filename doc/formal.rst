@@ -1,0 +1,164 @@
+Formal proofs
+=============
+
+Three properties are proved with SymbiYosys on the units that own them. Each
+harness instantiates one unit with two threads, leaves every input free that the
+unit does not get from a proven source, and adds auxiliary registers (a cycle
+count, shadow stage copies, reference state) so that every assertion is one
+expression. The RTL is read with ``SYNTHESIS`` defined, which leaves out its
+concurrent SVA. The same properties are written as concurrent SVA in the RTL
+and run in the Verilator tests.
+
+``make formal`` runs ``formal/run.sh``, which writes each proof to
+``build/formal/<name>`` and prints one line per proof. Any result other than
+PASS, including a timeout or an undecided induction, fails the run.
+``formal/run.sh --faults`` plants one fault per proof in a copy of the RTL
+under ``build/formal/faults`` and expects the proof to fail.
+
+Reservation bound
+-----------------
+
+In both modes, a reserved thread that is eligible issues in its own turn, so
+it issues at least once in every four eligible cycles, and it issues nothing
+outside its own turn. The reserved turn is never given to another thread. With
+two threads, turns 2 and 3 belong to no thread.
+
+The reserved thread is eligible in a cycle when all of the following hold:
+
+* it is RUNNING with a valid decoded head packet,
+* no redirect and no park or exception decision names it,
+* no halt is pending and it is not single-stepping,
+* no packet of it with ``is_wait`` is in flight,
+* no interrupt is pending for it and no entry micro-op of it is in flight,
+* the scheduling configuration has not changed in this or the three previous
+  cycles.
+
+The last rule is needed because a packet issued under the previous
+configuration, in a turn that was not its own, may still be within distance 4
+and hold the first own turn. Interrupt cycles are left to the interrupt
+latency check, because an entry micro-op may use any turn but a reserved one.
+
+The harness counts consecutive eligible cycles without an issue and asserts
+that the count stays below 4. An issue is a packet that enters R one cycle
+later, which includes the write micro-op of a memop. The harness also
+asserts that an eligible cycle in the thread's own turn issues.
+
+Scoreboard
+----------
+
+For every packet that enters R and every older packet of the same thread that
+is still in flight, a read of a register, predicate, USR, HIST or control
+register that the older packet writes must be at least the writer's distance
+away: t - p >= 2 for ``wr_short`` and ``pwr_short``, and t - p >= 4 for
+``wr_long``, ``pwr_long``, ``usr_wr``, ``hist_wr`` and ``cr_wr``, where t and
+p are the issue cycles. Write masks include conditional writes, so a
+conditional short writer never hides an older long one. A packet with a store
+or memop must also be at least 3 cycles behind every older packet of its
+thread.
+
+The harness keeps a shadow copy of each stage (thread, issue cycle and write
+masks) and removes entries by the rules of the stage control section:
+a redirect removes R and E1 except write micro-ops, and a park or exception
+decision removes R to E3. It asserts that ``pipe_o`` matches the shadow
+stages. Packets inserted by the scheduler (write, entry and debug micro-ops)
+are checked like popped packets.
+
+Commit atomicity
+----------------
+
+The register-file proof compares ``eel_regfile`` at eight general registers
+with a reference register file in the harness. When the W packet commits, the
+reference writes exactly the enabled lanes (E2 slot, flow and base lanes and
+the late XU and load lanes), the predicates, USR and HIST. Otherwise it keeps
+every value. Every general register, M0, M1, CS0, CS1, predicate, OVF and HIST
+of both threads must equal the reference in every cycle.
+
+The flow proof checks the decision of ``eel_flow`` on its own:
+
+* commit, park and exc are mutually exclusive, and exactly one is set with
+  ``wdec_o.valid``,
+* a packet with a fetch error, an illegal packet, a trap or a misaligned
+  access (tracked by the harness from R and E1), or with ERROR or RETRY on
+  either port, never commits,
+* park is set only with a RETRY,
+* ``req_ok_e1_o`` is low for a valid E1 packet with any of these early faults,
+  so no store request leaves from such a packet,
+* a thread with no packet in W, or whose W packet parks, keeps PC, SA0, LC0,
+  SA1, LC1, ELR, SSR, CAUSE, EVB and STATUS (PC may change only by a control
+  port write), and an exception changes neither the loop registers nor EVB,
+* a SCHED write follows a commit.
+
+Memory writes are performed by the memory only under the port contract. The
+core guarantees that no request leaves from a packet whose fault is known in
+E1, and the scheduler rule proved above keeps every store behind the W stage
+of all older packets of its thread.
+
+Assumptions
+-----------
+
+Each assumption is a guarantee of another unit or of the decoder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assumption
+   * - all
+     - ``wdec`` is valid only for the packet in W and names its thread, with
+       exactly one outcome (proved on ``eel_flow``).
+   * - scheduler
+     - Head packets from fetch never carry ``mwr``, ``irq`` or ``dbg``.
+   * - scheduler
+     - ``wdec.is_wait`` is set only on a commit of a W packet that holds a
+       wait.
+   * - register file, flow
+     - ``pipe_i`` advances one stage per cycle and can only lose packets.
+   * - register file
+     - A W packet writes each register, predicate and HIST at most once, never
+       both sets and writes USR, names no odd pair, and a flow result never
+       shares a slot with an enabled slot lane. Base lanes are never pairs.
+
+Results
+-------
+
+All proofs use ``NUM_THREADS`` = 2. The register file uses ``NUM_GPRS`` = 8.
+Run times are for one proof on an otherwise idle machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Engine
+     - Kind
+     - Run time
+     - Planted fault
+   * - ``sched_resv``
+     - smtbmc yices
+     - k-induction, depth 12
+     - 30 s
+     - ``steal_ok`` ignores the reservation, so the reserved turn is stolen
+       in dynamic mode
+   * - ``sched_scoreboard``
+     - abc pdr
+     - unbounded
+     - 85 s
+     - the E2 stage is left out of the hazard check
+   * - ``regfile_commit``
+     - smtbmc bitwuzla
+     - k-induction, depth 8
+     - 180 s
+     - predicate writes ignore ``commit``
+   * - ``flow_commit``
+     - smtbmc yices
+     - k-induction, depth 6
+     - 10 s
+     - a RETRY no longer blocks commit
+
+Every proof passes on the RTL, and every planted fault makes its proof fail.
+The register-file depth is 8 because the first W packet after reset is in
+step 5, so a shallower base case would never see a commit.
+
+The scoreboard proof covers exactly the writes that packets declare in their
+masks. An interrupt entry micro-op declares none, although eel_flow writes
+ELR, SSR, CAUSE and STATUS when it reaches W, so reads of those registers
+behind an entry are outside this proof.

@@ -1,0 +1,385 @@
+module eel_sched_fv
+  import eel_pkg::*;
+(
+  input logic                             clk_i,
+  input logic          [MaxThreads-1:0] head_valid_i,
+  input pkt_t          [MaxThreads-1:0] head_pkt_i,
+  input redirect_t                        redirect_i,
+  input wdec_t                            wdec_i,
+  input logic          [MaxThreads-1:0] wake_i,
+  input run_ctl_t                         run_ctl_i,
+  input sched_cfg_t                       sched_cfg_i,
+  input irq_req_t      [MaxThreads-1:0] irq_req_i,
+  input logic          [MaxThreads-1:0] irq_ie_i,
+  input dbg_req_t                         dbg_i,
+  input logic                             vec_ready_i
+);
+
+  localparam int unsigned NumThreads = 2;
+  localparam int unsigned CycleW = 4;
+
+  typedef logic [CycleW-1:0] cycle_t;
+
+  // issued packet as the harness sees it
+  typedef struct packed {
+    logic                valid;
+    tid_t                tid;
+    cycle_t              cycle;
+    logic                is_wait;
+    logic                mwr;
+    logic                irq;
+    logic                dbg;
+    reg_mask_t           wr_short;
+    reg_mask_t           wr_long;
+    logic [NumPreds-1:0] pwr_short;
+    logic [NumPreds-1:0] pwr_long;
+    logic                usr_wr;
+    logic                hist_wr;
+    logic                cr_wr;
+  } shadow_t;
+
+  // reset in the first cycle only
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    rst_n <= 1'b1;
+  end
+
+  logic                                   pop_valid;
+  tid_t                                   pop_tid;
+  pkt_t                                   r_pkt;
+  pipe_t                                  pipe;
+  thread_state_e [MaxThreads-1:0]         state;
+  logic          [MaxThreads-1:0]         fetch_en;
+  kill_t                                  abandon;
+  logic                                   perf_issue;
+  tid_t                                   perf_issue_tid;
+  logic                                   perf_empty;
+  logic          [MaxThreads-1:0]         vec_sel;
+  vec_issue_t                             vec_issue;
+
+  eel_sched #(
+    .NUM_THREADS(NumThreads)
+  ) u_dut (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .head_valid_i    (head_valid_i),
+    .head_pkt_i      (head_pkt_i),
+    .pop_valid_o     (pop_valid),
+    .pop_tid_o       (pop_tid),
+    .r_pkt_o         (r_pkt),
+    .pipe_o          (pipe),
+    .redirect_i      (redirect_i),
+    .wdec_i          (wdec_i),
+    .wake_i          (wake_i),
+    .run_ctl_i       (run_ctl_i),
+    .sched_cfg_i     (sched_cfg_i),
+    .state_o         (state),
+    .fetch_en_o      (fetch_en),
+    .abandon_o       (abandon),
+    .perf_issue_o    (perf_issue),
+    .perf_issue_tid_o(perf_issue_tid),
+    .perf_empty_o    (perf_empty),
+    .irq_req_i       (irq_req_i),
+    .irq_ie_i        (irq_ie_i),
+    .vec_sel_o       (vec_sel),
+    .vec_issue_o     (vec_issue),
+    .dbg_i           (dbg_i),
+    .vec_ready_i     (vec_ready_i)
+  );
+
+  // only the scheduler makes write, entry and debug micro-ops
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      assume (!head_pkt_i[t].mwr && !head_pkt_i[t].irq && !head_pkt_i[t].dbg);
+    end
+  end
+
+  // eel_flow decides only the packet in W, with exactly one outcome
+  always_comb begin
+    if (rst_n && wdec_i.valid) begin
+      assume (pipe[StW].valid && wdec_i.tid == pipe[StW].tid);
+      assume (32'(wdec_i.commit) + 32'(wdec_i.park) + 32'(wdec_i.exc) == 32'd1);
+    end
+  end
+
+  // cycle count and turn
+  cycle_t cycle_q;
+  tid_t   turn;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  assign turn = cycle_q[TidW-1:0];
+
+  // removal events
+  logic [MaxThreads-1:0] redirect_hit;
+  logic [MaxThreads-1:0] wdec_hit;
+
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      redirect_hit[t] = redirect_i.valid && redirect_i.tid == tid_t'(t);
+      wdec_hit[t]     = wdec_i.valid && (wdec_i.park || wdec_i.exc) && wdec_i.tid == tid_t'(t);
+    end
+  end
+
+  // packet entering R, whether popped from fetch or inserted by the scheduler
+  shadow_t entry;
+
+  always_comb begin
+    entry           = '0;
+    entry.valid     = u_dut.valid_q[StR];
+    entry.tid       = u_dut.tid_q[StR];
+    entry.cycle     = cycle_q - 1'b1;
+    entry.is_wait   = r_pkt.is_wait;
+    entry.mwr       = r_pkt.mwr;
+    entry.irq       = r_pkt.irq;
+    entry.dbg       = r_pkt.dbg;
+    entry.wr_short  = r_pkt.wr_short;
+    entry.wr_long   = r_pkt.wr_long;
+    entry.pwr_short = r_pkt.pwr_short;
+    entry.pwr_long  = r_pkt.pwr_long;
+    entry.usr_wr    = r_pkt.usr_wr;
+    entry.hist_wr   = r_pkt.hist_wr;
+    entry.cr_wr     = r_pkt.cr_wr;
+  end
+
+  // shadow pipeline
+  // A write micro-op is not removed by a redirect, because its first pass has
+  // already locked the bank.
+  shadow_t [NumStages-1:0] shadow;
+  shadow_t [NumStages-1:0] shadow_q;
+  shadow_t [NumStages-1:0] shadow_d;
+  logic    [NumStages-1:0] shadow_live;
+
+  always_comb begin
+    shadow      = shadow_q;
+    shadow[StR] = entry;
+    for (int s = 0; s < NumStages; s++) begin
+      shadow_live[s] = shadow[s].valid &&
+                       !(s <= StE1 && redirect_hit[shadow[s].tid] && !shadow[s].mwr);
+    end
+
+    shadow_d = '0;
+    for (int s = StE1; s < NumStages; s++) begin
+      shadow_d[s]       = shadow[s-1];
+      shadow_d[s].valid = shadow_live[s-1] && !wdec_hit[shadow[s-1].tid];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      shadow_q <= '0;
+    end else begin
+      shadow_q <= shadow_d;
+    end
+  end
+
+  // a wait is reported only for a committed packet that holds one
+  always_comb begin
+    if (rst_n && wdec_i.valid && wdec_i.is_wait) begin
+      assume (wdec_i.commit && shadow[StW].is_wait);
+    end
+  end
+
+  // stage occupancy follows the removal rules
+  always_comb begin
+    if (rst_n) begin
+      assert (u_dut.turn_q == turn);
+      for (int s = 0; s < NumStages; s++) begin
+        assert (pipe[s].valid == shadow_live[s]);
+        assert (!shadow_live[s] || pipe[s].tid == shadow[s].tid);
+        assert (!shadow[s].valid || shadow[s].cycle == cycle_q - cycle_t'(s + 1));
+        assert (!shadow[s].valid || int'(shadow[s].tid) < NumThreads);
+        assert (u_dut.valid_q[s] == shadow[s].valid);
+        assert (!shadow[s].valid || u_dut.tid_q[s] == shadow[s].tid);
+        assert (!shadow[s].valid || u_dut.wait_q[s] == shadow[s].is_wait);
+        assert (!shadow[s].valid || u_dut.mwr_q[s] == shadow[s].mwr);
+        assert (!shadow[s].valid || state[shadow[s].tid] == TS_RUNNING || shadow[s].dbg ||
+                shadow[s].irq);
+      end
+      assert (!shadow[StE1].valid || u_dut.far_e1_q.wr == shadow[StE1].wr_long);
+      assert (!shadow[StE1].valid || u_dut.far_e1_q.pwr == shadow[StE1].pwr_long);
+      assert (!shadow[StE1].valid || u_dut.far_e1_q.usr_wr == shadow[StE1].usr_wr);
+      assert (!shadow[StE1].valid || u_dut.far_e1_q.hist_wr == shadow[StE1].hist_wr);
+      assert (!shadow[StE1].valid || u_dut.far_e1_q.cr_wr == shadow[StE1].cr_wr);
+      assert (!shadow[StE2].valid || u_dut.far_e2_q.wr == shadow[StE2].wr_long);
+      assert (!shadow[StE2].valid || u_dut.far_e2_q.pwr == shadow[StE2].pwr_long);
+      assert (!shadow[StE2].valid || u_dut.far_e2_q.usr_wr == shadow[StE2].usr_wr);
+      assert (!shadow[StE2].valid || u_dut.far_e2_q.hist_wr == shadow[StE2].hist_wr);
+      assert (!shadow[StE2].valid || u_dut.far_e2_q.cr_wr == shadow[StE2].cr_wr);
+      assert (!pop_valid || int'(pop_tid) < NumThreads);
+      assert (!pop_valid || state[pop_tid] == TS_RUNNING);
+    end
+  end
+
+`ifdef PROOF_SCOREBOARD
+  // result distances, checked when the packet is in R
+  logic   [NumStages-1:0] near_hit;
+  logic   [NumStages-1:0] far_hit;
+  logic   [NumStages-1:0] older;
+  cycle_t [NumStages-1:0] distance;
+
+  always_comb begin
+    for (int s = StE1; s < NumStages; s++) begin
+      older[s]    = entry.valid && shadow[s].valid && shadow[s].tid == entry.tid;
+      distance[s] = entry.cycle - shadow[s].cycle;
+      near_hit[s] = |(r_pkt.rd_mask & shadow[s].wr_short) ||
+                    |(r_pkt.prd_mask & shadow[s].pwr_short);
+      far_hit[s]  = |(r_pkt.rd_mask & shadow[s].wr_long) ||
+                    |(r_pkt.prd_mask & shadow[s].pwr_long) ||
+                    (r_pkt.usr_rd && shadow[s].usr_wr) ||
+                    (r_pkt.hist_rd && shadow[s].hist_wr) ||
+                    (r_pkt.cr_rd && shadow[s].cr_wr);
+    end
+    older[StR]    = 1'b0;
+    distance[StR] = '0;
+    near_hit[StR] = 1'b0;
+    far_hit[StR]  = 1'b0;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int s = StE1; s < NumStages; s++) begin
+        assert (!(older[s] && near_hit[s]) || distance[s] >= cycle_t'(2));
+        assert (!(older[s] && far_hit[s]) || distance[s] >= cycle_t'(4));
+        // a store leaves in E2 only after every older packet has passed W
+        assert (!(older[s] && (r_pkt.has_store || r_pkt.has_memop) && !r_pkt.mwr) ||
+                distance[s] >= cycle_t'(3));
+      end
+    end
+  end
+`endif
+
+`ifdef PROOF_RESV
+  // holds that the thread asked for itself
+  logic [MaxThreads-1:0] halt_pending_q;
+  logic [MaxThreads-1:0] stepping_q;
+  logic [MaxThreads-1:0] wait_in_flight;
+  logic [MaxThreads-1:0] irq_in_flight;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      halt_pending_q <= '0;
+      stepping_q     <= '0;
+    end else begin
+      for (int t = 0; t < MaxThreads; t++) begin
+        if (state[t] == TS_HALTED) begin
+          halt_pending_q[t] <= 1'b0;
+          stepping_q[t]     <= run_ctl_i.step[t];
+        end else if (run_ctl_i.halt[t]) begin
+          halt_pending_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      wait_in_flight[t] = 1'b0;
+      irq_in_flight[t]  = 1'b0;
+      for (int s = 0; s < NumStages; s++) begin
+        wait_in_flight[t] |= shadow[s].valid && shadow[s].tid == tid_t'(t) && shadow[s].is_wait;
+        irq_in_flight[t]  |= shadow[s].valid && shadow[s].tid == tid_t'(t) && shadow[s].irq;
+      end
+    end
+  end
+
+  // age of the scheduling configuration
+  // Packets issued under an older configuration can sit closer than four
+  // cycles, so the bound starts three cycles after the last change.
+  sched_cfg_t cfg_prev_q;
+  logic [1:0] cfg_age_q;
+  logic [1:0] cfg_age;
+
+  always_comb begin
+    if (sched_cfg_i != cfg_prev_q) begin
+      cfg_age = '0;
+    end else if (cfg_age_q != 2'd3) begin
+      cfg_age = cfg_age_q + 1'b1;
+    end else begin
+      cfg_age = cfg_age_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    cfg_prev_q <= sched_cfg_i;
+    if (!rst_n) begin
+      cfg_age_q <= '0;
+    end else begin
+      cfg_age_q <= cfg_age;
+    end
+  end
+
+  // reserved thread, judged one cycle later when its packet is in R
+  // An interrupt entry micro-op may use any turn but a reserved one, so it
+  // is not counted as an issue, and cycles with an interrupt pending or in
+  // flight are left to the latency check.
+  tid_t resv;
+  logic eligible;
+  logic eligible_q;
+  logic resv_en_q;
+  tid_t resv_q;
+  tid_t turn_q;
+  logic entered;
+  logic entered_pkt;
+  logic [2:0] missed_q;
+  logic [2:0] missed;
+
+  always_comb begin
+    resv     = sched_cfg_i.resv_tid;
+    eligible = sched_cfg_i.resv_en && int'(resv) < NumThreads && cfg_age == 2'd3 &&
+               state[resv] == TS_RUNNING && head_valid_i[resv] &&
+               !redirect_hit[resv] && !wdec_hit[resv] &&
+               !halt_pending_q[resv] && !run_ctl_i.halt[resv] &&
+               !stepping_q[resv] && !wait_in_flight[resv] &&
+               !(irq_req_i[resv].valid && irq_ie_i[resv]) && !irq_in_flight[resv];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      eligible_q <= 1'b0;
+      resv_en_q  <= 1'b0;
+      resv_q     <= '0;
+      turn_q     <= '0;
+      missed_q   <= '0;
+    end else begin
+      eligible_q <= eligible;
+      resv_en_q  <= sched_cfg_i.resv_en;
+      resv_q     <= resv;
+      turn_q     <= turn;
+      missed_q   <= missed;
+    end
+  end
+
+  always_comb begin
+    entered     = entry.valid && entry.tid == resv_q;
+    entered_pkt = entered && !entry.irq;
+    missed      = (eligible_q && !entered_pkt) ? missed_q + 1'b1 : '0;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int t = 0; t < MaxThreads; t++) begin
+        assert (!u_dut.halt_q[t] || halt_pending_q[t]);
+        assert (!u_dut.step_q[t] || stepping_q[t]);
+      end
+      for (int s = StR; s <= StE2; s++) begin
+        assert (!(cfg_age == 2'd3 && sched_cfg_i.resv_en && shadow[s].valid && !shadow[s].irq &&
+                  shadow[s].tid == resv) || shadow[s].cycle[TidW-1:0] == resv);
+      end
+      assert (missed < 3'd4);
+      assert (!(eligible_q && turn_q == resv_q) || entered_pkt);
+      assert (!(resv_en_q && entered_pkt) || turn_q == resv_q);
+      assert (!(resv_en_q && turn_q == resv_q && entry.valid) || entry.tid == resv_q);
+      assert (sched_cfg_i.dynamic || !pop_valid || pop_tid == turn);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,80 @@
+#!/usr/bin/env bash
+# usage: formal/run.sh [--faults]
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+out="$root/build/formal"
+limit=${FORMAL_TIMEOUT:-600}
+export TMPDIR=/tmp
+
+# name, sby file, task
+proofs=(
+  "sched_resv eel_sched.sby resv"
+  "sched_scoreboard eel_sched.sby scoreboard"
+  "regfile_commit eel_regfile.sby"
+  "flow_commit eel_flow.sby"
+)
+
+# proof name, file, original text, planted text
+faults=(
+  "sched_resv|rtl/eel_sched.sv|!(sched_cfg_i.resv_en \&\& sched_cfg_i.resv_tid == turn_q);|1'b1;"
+  "sched_scoreboard|rtl/eel_sched.sv|if (in_e2\[t\]) begin|if (1'b0) begin"
+  "regfile_commit|rtl/eel_regfile.sv|if (commit \&\& w_own \&\& w_pred_en\[k\]) begin|if (w_own \&\& w_pred_en[k]) begin"
+  "flow_commit|rtl/eel_flow.sv|\&\& !data_err \&\& !data_retry;|\&\& !data_err;"
+)
+
+# runs one proof from a tree, prints its status word
+prove() {
+  local tree=$1 dir=$2 sby=$3 task=${4:-}
+  local start=$SECONDS rc
+  (cd "$tree" && timeout "$limit" sby -f -d "$dir" "formal/$sby" $task >"$dir.log" 2>&1)
+  rc=$?
+  local status=ERROR
+  case $rc in
+    0) status=PASS ;;
+    2) status=FAIL ;;
+    4) status=UNKNOWN ;;
+    124) status=TIMEOUT ;;
+  esac
+  echo "$status $((SECONDS - start))"
+}
+
+mkdir -p "$out"
+failed=0
+
+if [ "${1:-}" != "--faults" ]; then
+  for entry in "${proofs[@]}"; do
+    read -r name sby task <<<"$entry"
+    read -r status secs < <(prove "$root" "$out/$name" "$sby" "$task")
+    printf '%-18s %-8s %4ss\n' "$name" "$status" "$secs"
+    [ "$status" = PASS ] || failed=1
+  done
+  exit $failed
+fi
+
+# planted faults must make their proof fail
+for entry in "${faults[@]}"; do
+  IFS='|' read -r name file orig planted <<<"$entry"
+  tree="$out/faults/$name"
+  rm -rf "$tree"
+  mkdir -p "$tree"
+  cp -r "$root/rtl" "$root/formal" "$tree/"
+  sed -i "s/$orig/$planted/" "$tree/$file"
+  if cmp -s "$root/$file" "$tree/$file"; then
+    printf '%-18s %-8s %s\n' "$name" "NOFAULT" "pattern not found in $file"
+    failed=1
+    continue
+  fi
+  for proof in "${proofs[@]}"; do
+    read -r pname sby task <<<"$proof"
+    [ "$pname" = "$name" ] || continue
+    read -r status secs < <(prove "$tree" "$tree/run" "$sby" "$task")
+    if [ "$status" = FAIL ]; then
+      printf '%-18s %-8s %4ss\n' "$name" "CAUGHT" "$secs"
+    else
+      printf '%-18s %-8s %4ss (%s)\n' "$name" "MISSED" "$secs" "$status"
+      failed=1
+    fi
+  done
+done
+exit $failed
