@@ -71,13 +71,32 @@ module eel_fetch_thread
   logic        [           1:0][PendW-1:0] pend_q;
   logic        [           1:0][PendW-1:0] ign_q;
 
+  // loop-start buffer, the two lines from lsb_line_q
+  logic        [           1:0]            lsb_v_q;
+  logic        [           1:0][LineW-1:0] lsb_data_q;
+  line_addr_t                              lsb_line_q;
+  logic        [           1:0]            cap_q;
+  slot_idx_t                               cap_slot_q;
+
+  // line of the last predicted back edge
+  logic                                    end_v_q;
+  logic                                    end_lvl_q;
+  line_addr_t                              end_line_q;
+  line_addr_t                              end_dist;
+  logic                                    stop_on;
+
+  // While the thread loops, no line past the loop-end line is requested, so the
+  // port carries only lines that will be decoded.
+  assign end_dist = end_line_q - base_q;
+  assign stop_on  = end_v_q && lc_q[end_lvl_q] > 32'd1 && pend_q[end_lvl_q] == '0;
+
   // fetch request
   always_comb begin
     req_want_o = 1'b0;
     req_slot_o = hd_q;
     req_addr_o = {base_q, 4'd0};
     for (int k = LINE_SLOTS - 1; k >= 0; k--) begin
-      if (slot_st_q[hd_q+slot_idx_t'(k)] == SL_NEED) begin
+      if (slot_st_q[hd_q+slot_idx_t'(k)] == SL_NEED && !(stop_on && end_dist < line_addr_t'(k))) begin
         req_want_o = fetch_en_i && !redirect_valid_i;
         req_slot_o = hd_q + slot_idx_t'(k);
         req_addr_o = {base_q + line_addr_t'(k), 4'd0};
@@ -224,6 +243,23 @@ module eel_fetch_thread
   // goes back to its start without a fetch
   assign keep_body = (base_q == sa_q[0][31:4]) && lc_q[0] > 32'd1 && pend_q[0] == '0;
 
+  // back edge served from the loop-start buffer
+  logic [1:0] lsb_hit_level;
+  logic       lsb_hit;
+  logic       reload;
+
+  assign lsb_hit_level[0] = lsb_v_q[0] && lsb_line_q == sa_q[0][31:4];
+  assign lsb_hit_level[1] = lsb_v_q[0] && lsb_line_q == sa_q[1][31:4];
+  assign lsb_hit = back[0] ? lsb_hit_level[0] : lsb_hit_level[1];
+  assign reload = loop_flush && lsb_hit;
+
+  // line of the last word of the packet
+  logic       last_cross;
+  line_addr_t last_line;
+
+  assign last_cross = {1'b0, dpc_q[3:2]} + nwords > 3'd4;
+  assign last_line  = dpc_q[31:4] + line_addr_t'(last_cross);
+
   always_comb begin
     loop_flush = 1'b0;
     advance1   = 1'b0;
@@ -268,6 +304,14 @@ module eel_fetch_thread
         base_q <= target_line;
         dpc_q  <= {next_pc[31:2], 2'b00};
       end
+      if (reload) begin
+        slot_st_q[hd_q]   <= SL_FULL;
+        slot_data_q[hd_q] <= lsb_data_q[0];
+        if (lsb_v_q[1]) begin
+          slot_st_q[hd_q+slot_idx_t'(1)]   <= SL_FULL;
+          slot_data_q[hd_q+slot_idx_t'(1)] <= lsb_data_q[1];
+        end
+      end
     end else begin
       if (req_grant_i) slot_st_q[req_slot_o] <= SL_PEND;
 
@@ -298,6 +342,82 @@ module eel_fetch_thread
         hd_q   <= hd_q + slot_idx_t'(2);
         base_q <= base_q + line_addr_t'(2);
       end
+    end
+  end
+
+  // loop-start buffer fill
+  // The first back edge to a new start line refetches it and copies the two
+  // lines from their window slots as they arrive. The buffer is dropped while
+  // the thread is halted, which is the only time its code may be replaced.
+  logic free0;
+  logic free1;
+
+  assign free0 = advance1 || advance2;
+  assign free1 = advance2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lsb_v_q    <= '0;
+      lsb_data_q <= '0;
+      lsb_line_q <= '0;
+      cap_q      <= '0;
+      cap_slot_q <= '0;
+    end else if (!fetch_en_i || redirect_valid_i) begin
+      cap_q <= '0;
+      if (!fetch_en_i) lsb_v_q <= '0;
+    end else if (loop_flush) begin
+      cap_slot_q <= hd_q;
+      if (reload) begin
+        cap_q <= {!lsb_v_q[1], 1'b0};
+      end else begin
+        lsb_v_q    <= '0;
+        lsb_line_q <= target_line;
+        cap_q      <= 2'b11;
+      end
+    end else begin
+      for (int j = 0; j < 2; j++) begin
+        slot_idx_t slot;
+        slot = cap_slot_q + slot_idx_t'(j);
+        if (cap_q[j] && rsp_valid_i && rsp_slot_i == slot && rsp_code_i != RSP_RETRY) begin
+          cap_q[j] <= 1'b0;
+          if (rsp_code_i == RSP_OK) begin
+            lsb_v_q[j]    <= 1'b1;
+            lsb_data_q[j] <= rsp_data_i;
+          end
+        end
+        if ((free0 && slot == hd_q) || (free1 && slot == hd_q + slot_idx_t'(1))) begin
+          cap_q[j] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // loop-end line
+  // Code that runs on past the recorded line while the count says it loops (a
+  // start address behind the loop end) would wait forever on a line that is
+  // never requested, so the record is dropped when a packet there needs it.
+  logic [1:0] lvl_written;
+  logic       stop_starve;
+
+  assign stop_starve = stop_on && end_dist == line_addr_t'(rel_q) && slot_st_q[idx0] == SL_FULL &&
+                       !complete;
+
+  assign lvl_written[0] = take_i && ((writer && !writer_lvl) || (setup_imm && !setup_lvl));
+  assign lvl_written[1] = take_i && ((writer && writer_lvl) || (setup_imm && setup_lvl));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_v_q    <= 1'b0;
+      end_lvl_q  <= 1'b0;
+      end_line_q <= '0;
+    end else if (redirect_valid_i || stop_starve) begin
+      end_v_q <= 1'b0;
+    end else if (take_i && back != 2'b00) begin
+      end_v_q    <= !lvl_written[back[1]];
+      end_lvl_q  <= back[1];
+      end_line_q <= last_line;
+    end else if (lvl_written[end_lvl_q]) begin
+      end_v_q <= 1'b0;
     end
   end
 
@@ -349,6 +469,8 @@ module eel_fetch_thread
   `EEL_ASSERT(FtIgnBound, (ign_q[0] <= pend_q[0]) && (ign_q[1] <= pend_q[1]))
   `EEL_ASSERT(FtDecodeLine, dpc_q[31:4] == base_q + line_addr_t'(rel_q))
   `EEL_ASSERT(FtAdvanceFull, advance1 || advance2 |-> slot_st_q[hd_q] == SL_FULL)
+  `EEL_ASSERT(FtReloadFull, reload |-> lsb_v_q[0] && !redirect_valid_i)
+  `EEL_ASSERT(FtStopRelease, stop_starve |=> !stop_on)
   `EEL_ASSERT_KNOWN(FtReadyKnown, ready_o)
 
 endmodule

@@ -40,6 +40,10 @@ run: $(BUILD)/decode/Vtb_decode $(BUILD)/fetch/Vtb_fetch
 	grep -E '^(turns|PASS)' $(BUILD)/fetch.turns.log
 	$(BUILD)/fetch/Vtb_fetch +test=rate > $(BUILD)/fetch.rate.log
 	grep -E '^(rate|PASS)' $(BUILD)/fetch.rate.log
+	$(BUILD)/fetch/Vtb_fetch +test=longloop > $(BUILD)/fetch.longloop.log
+	grep -E '^(longloop|PASS)' $(BUILD)/fetch.longloop.log
+	$(BUILD)/fetch/Vtb_fetch +test=resv > $(BUILD)/fetch.resv.log
+	grep -E '^(resv|PASS)' $(BUILD)/fetch.resv.log
 
 clean:
 	rm -rf $(BUILD)

@@ -18,6 +18,8 @@ module tb_fetch;
   logic       [MaxThreads-1:0] head_valid;
   pkt_t       [MaxThreads-1:0] head_pkt;
 
+  logic                        vec_ready;
+
   eel_fetch #(
       .NUM_THREADS(NumThreads)
   ) u_dut (
@@ -33,35 +35,40 @@ module tb_fetch;
       .pop_tid_i(pop_tid),
       .head_valid_o(head_valid),
       .head_pkt_o(head_pkt),
-      .vec_ready_o()
+      .vec_ready_o(vec_ready)
   );
 
   always #5 clk = ~clk;
 
-  logic      [31:0] mem           [  MemWords];
-  logic      [31:0] starts        [         $];
-  int               retry_pct;
-  int               errors = 0;
-  int               popped = 0;
-  int               n_back = 0;
-  int               n_ferr = 0;
-  int               n_bad = 0;
-  int               n_upd = 0;
-  int               n_held = 0;
-  int               n_ignored = 0;
-  int               cycle = 0;
-  string            test;
+  logic      [          31:0] mem             [  MemWords];
+  logic      [          31:0] starts          [         $];
+  int                         retry_pct;
+  logic      [MaxThreads-1:0] retry_mask = '1;
+  int                         errors = 0;
+  int                         popped = 0;
+  int                         n_back = 0;
+  int                         n_back_thread   [MaxThreads] = '{default: 0};
+  int                         n_ferr = 0;
+  int                         n_bad = 0;
+  int                         n_upd = 0;
+  int                         n_held = 0;
+  int                         n_ignored = 0;
+  int                         n_reload = 0;
+  int                         n_stop = 0;
+  int                         n_starve = 0;
+  int                         cycle = 0;
+  string                      test;
 
   // instruction memory, answers two cycles after each request
-  imem_req_t        req_d1;
-  imem_req_t        req_d2;
-  logic             retry_d2;
-  int               line_reqs     [MaxThreads] [logic [31:0]];
+  imem_req_t                  req_d1;
+  imem_req_t                  req_d2;
+  logic                       retry_d2;
+  int                         line_reqs       [MaxThreads]                 [logic [31:0]];
 
   always_ff @(posedge clk) begin
     req_d1   <= rst_n ? imem_req : '0;
     req_d2   <= req_d1;
-    retry_d2 <= $urandom_range(99) < retry_pct;
+    retry_d2 <= retry_mask[req_d1.tid] && $urandom_range(99) < retry_pct;
     if (imem_req.valid && rst_n) line_reqs[imem_req.tid][imem_req.addr]++;
   end
 
@@ -257,6 +264,21 @@ module tb_fetch;
     for (int i = a; i < MemWords; i++) mem[i] = {2'b10, 30'd0};
   endtask
 
+  // packet of n words at byte address a, loop-end marks on its last word
+  task automatic put_packet(int a, int n, logic [1:0] marks);
+    for (int i = 0; i < n; i++) begin
+      mem[a/4+i] = {(i == n - 1) ? 2'b10 : 2'b01, 2'b00, 2'b00, body() [25:0]};
+    end
+    mem[a/4+n-1][29:28] = marks;
+  endtask
+
+  // k_fir shape: 16 packets of four words from a+4, each across two lines, and a
+  // two-word loop-end packet, so the body covers 17 lines
+  task automatic put_long_body(int a, int packets, logic [1:0] marks);
+    for (int i = 0; i < packets - 1; i++) put_packet(a + 16 * i, 4, 2'b00);
+    put_packet(a + 16 * (packets - 1), 2, marks);
+  endtask
+
   task automatic do_redirect(int t, logic [31:0] pc, logic [31:0] sa0, logic [31:0] lc0,
                              logic [31:0] sa1, logic [31:0] lc1);
     redirect.valid = 1'b1;
@@ -280,7 +302,10 @@ module tb_fetch;
     p = head_pkt[t];
     e = walk(t);
     popped++;
-    if (e.loop_back != 2'b00) n_back++;
+    if (e.loop_back != 2'b00) begin
+      n_back++;
+      n_back_thread[t]++;
+    end
     if (e.fetch_err) n_ferr++;
     if (e.bad) n_bad++;
     if (p.pc !== e.pc || p.seq_pc !== e.seq_pc || p.next_pc !== e.next_pc ||
@@ -345,6 +370,9 @@ module tb_fetch;
       if (u_dut.g_thread[t].g_on.u_thread.complete && u_dut.g_thread[t].g_on.u_thread.hold)
         n_held++;
       if (u_dut.g_thread[t].g_on.u_thread.ign_q != '0) n_ignored++;
+      if (u_dut.g_thread[t].g_on.u_thread.reload) n_reload++;
+      if (u_dut.g_thread[t].g_on.u_thread.stop_on) n_stop++;
+      if (u_dut.g_thread[t].g_on.u_thread.stop_starve) n_starve++;
     end
   end
 
@@ -473,6 +501,110 @@ module tb_fetch;
         $display("FAIL interleaved turns missed");
       end
 
+    end else if (test == "longloop") begin
+      // four interleaved threads, each in a 17-line loop body that the port can
+      // only just carry, and every thread must pop in every own turn
+      int missed [MaxThreads];
+      int passes;
+      retry_pct = 0;
+      for (int i = 0; i < MemWords; i++) mem[i] = {2'b10, 2'b00, 2'b00, body() [25:0]};
+      for (int t = 0; t < NumThreads; t++) put_long_body(32'h1000 * t + 32'h154, 17, 2'b01);
+      starts   = '{32'h0};
+      fetch_en = 4'b1111;
+      passes   = 40;
+      for (int t = 0; t < NumThreads; t++) begin
+        do_redirect(t, 32'h1000 * t + 32'h154, 32'h1000 * t + 32'h154, passes, 32'h0, 0);
+        step();
+      end
+      redirect = '0;
+      missed   = '{default: 0};
+      for (int c = 0; c < 17 * 4 * passes + 200; c++) begin
+        int t;
+        t = cycle % NumThreads;
+        pop_valid = 1'b0;
+        if (head_valid[t]) begin
+          pop_valid = 1'b1;
+          pop_tid   = tid_t'(t);
+          check_pop(t);
+        end else if (c > 100) begin
+          missed[t]++;
+        end
+        step();
+      end
+      for (int t = 0; t < NumThreads; t++) begin
+        $display(
+            "longloop: T%0d %0d turns missed, start line requested %0d times, line after the end %0d times",
+            t, missed[t], line_reqs[t][32'h1000*t+32'h150], line_reqs[t][32'h1000*t+32'h260]);
+        count = missed[t];
+        if (count != 0 || line_reqs[t][32'h1000*t+32'h150] > 2 ||
+            line_reqs[t][32'h1000*t+32'h260] > 2) begin
+          errors++;
+          $display("FAIL longloop thread %0d", t);
+        end
+      end
+      if (n_back < NumThreads * (passes - 1)) begin
+        errors++;
+        $display("FAIL longloop took %0d back edges", n_back);
+      end
+
+    end else if (test == "resv") begin
+      // reserved thread 0 pops only in its own turn, in nested loops whose starts
+      // are in different lines, while threads 1 to 3 take every other cycle and
+      // see 30% fetch retries
+      int missed;
+      int other;
+      retry_pct  = 30;
+      retry_mask = 4'b1110;
+      for (int i = 0; i < MemWords; i++) mem[i] = {2'b10, 2'b00, 2'b00, body() [25:0]};
+      mem[32'h11c/4] = {2'b01, 2'b00, 2'b10, 4'd5, 1'b0, 1'b0, 10'd2, 10'd6};
+      put_packet(32'h120, 1, 2'b00);
+      put_long_body(32'h124, 8, 2'b01);
+      put_packet(32'h1a4, 2, 2'b10);
+      for (int t = 1; t < NumThreads; t++) put_long_body(32'h1000 * t + 32'h154, 17, 2'b01);
+      starts = '{32'h0};
+      sched_cfg.resv_en = 1'b1;
+      sched_cfg.resv_tid = 2'd0;
+      fetch_en = 4'b1111;
+      do_redirect(0, 32'h11c, 32'h0, 0, 32'h11c, 40);
+      step();
+      for (int t = 1; t < NumThreads; t++) begin
+        do_redirect(t, 32'h1000 * t + 32'h154, 32'h1000 * t + 32'h154, 1000, 32'h0, 0);
+        step();
+      end
+      redirect = '0;
+      missed = 0;
+      other = 1;
+      for (int c = 0; c < 3000; c++) begin
+        pop_valid = 1'b0;
+        if (cycle % NumThreads == 0) begin
+          if (head_valid[0]) begin
+            pop_valid = 1'b1;
+            pop_tid   = 2'd0;
+            check_pop(0);
+          end else if (c > 100) begin
+            missed++;
+          end
+        end else begin
+          for (int i = 0; i < NumThreads - 1; i++) begin
+            int u;
+            u = 1 + (other + i - 1) % (NumThreads - 1);
+            if (!pop_valid && head_valid[u]) begin
+              pop_valid = 1'b1;
+              pop_tid   = tid_t'(u);
+              check_pop(u);
+              other = u % (NumThreads - 1) + 1;
+            end
+          end
+        end
+        step();
+      end
+      $display("resv: %0d packets, reserved thread missed %0d turns in %0d loop backs", popped,
+               missed, n_back_thread[0]);
+      if (missed != 0 || n_back_thread[0] < 80) begin
+        errors++;
+        $display("FAIL reserved thread missed turns");
+      end
+
     end else if (test == "rate") begin
       // one thread popping whenever it can, one-word packets
       retry_pct = 0;
@@ -501,6 +633,9 @@ module tb_fetch;
     $display(
         "events: loop backs %0d, fetch errors %0d, parse faults %0d, loop updates %0d, held %0d thread-cycles, ignoring %0d thread-cycles",
         n_back, n_ferr, n_bad, n_upd, n_held, n_ignored);
+    $display(
+        "loop lines: %0d back edges from the buffer, %0d thread-cycles stopped at the loop end, %0d released",
+        n_reload, n_stop, n_starve);
     if (errors == 0 && popped > 0)
       $display("PASS fetch test=%s seed=%0d packets=%0d", test, seed, popped);
     else $display("FAIL fetch test=%s seed=%0d errors=%0d packets=%0d", test, seed, errors, popped);
