@@ -18,15 +18,18 @@ module eel_alu32
 
   // shared adder, subtracts for everything but add
   logic        invert;
-  logic [32:0] sum;
+  logic [31:0] sum;
   logic        eq;
   logic        ltu;
   logic        lts;
 
   assign invert = (op != ALU_ADD);
-  assign sum = {1'b0, a_i} + {1'b0, b_i ^ {32{invert}}} + {32'd0, invert};
+  assign sum = a_i + (b_i ^ {32{invert}}) + {31'd0, invert};
+
+  // the compares have their own comparator, off the adder and its opcode decode,
+  // because a compare result feeds the .new predicates late in E1
   assign eq = (a_i == b_i);
-  assign ltu = ~sum[32];
+  assign ltu = a_i < b_i;
   assign lts = (a_i[31] ^ b_i[31]) ? a_i[31] : ltu;
 
   // shifter

@@ -1,0 +1,36 @@
+EEL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+EEL_RTL := $(EEL_ROOT)/rtl
+
+export PLATFORM = asap7
+export DESIGN_NAME = eel_core
+export DESIGN_NICKNAME = eel_core
+
+# sources from the shared file list
+export VERILOG_FILES = $(addprefix $(EEL_RTL)/,$(filter %.sv,$(shell cat $(EEL_RTL)/eel_core.f)))
+export VERILOG_INCLUDE_DIRS = $(EEL_RTL)
+export VERILOG_DEFINES = -D SYNTHESIS
+export VERILOG_TOP_PARAMS = NUM_THREADS 4 NUM_GPRS 32
+export SDC_FILE = $(EEL_ROOT)/syn/constraint.sdc
+
+# front end and mapping
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Keep every unit as its own module so that cells can be counted per unit.
+# Units below the platform keep size would be flattened into the top.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 0
+
+# The register file is built from flops, not inferred as a RAM.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan, used only by later stages
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.60

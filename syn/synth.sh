@@ -1,0 +1,113 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=$(realpath -m "${1:-$root/build/synth}")
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+flow_args=(-C "$flow_home" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out/orfs")
+
+# yosys abc hangs on a long TMPDIR
+export TMPDIR=/tmp
+
+mkdir -p "$out"
+rm -f "$out"/sta_*.txt "$out"/sta_*.tsv "$out"/summary.txt
+
+# synthesis
+start=$(date +%s)
+if ! make "${flow_args[@]}" synth >"$out/flow.log" 2>&1; then
+  tail -n 40 "$out/flow.log"
+  echo "synth: the flow failed, see $out/flow.log" >&2
+  exit 1
+fi
+echo "synth: synthesis took $(($(date +%s) - start)) s"
+
+variant=$(make -s "${flow_args[@]}" print-FLOW_VARIANT | sed -n 's/^FLOW_VARIANT: //p')
+results=$out/orfs/results/asap7/eel_core/$variant
+reports=$out/orfs/reports/asap7/eel_core/$variant
+logs=$out/orfs/logs/asap7/eel_core/$variant
+wc_libs=$(make -s "${flow_args[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+
+cp "$reports/synth_stat.txt" "$out/synth_stat.txt"
+cp "$reports/synth_check.txt" "$out/synth_check.txt"
+cp "$logs/1_2_yosys.log" "$out/yosys.log"
+
+# static timing at the slow corner
+cat >"$out/sta.tcl" <<'TCL'
+foreach lib $env(STA_LIBS) {
+  read_liberty $lib
+}
+read_verilog $env(STA_NETLIST)
+link_design eel_core
+read_sdc $env(STA_SDC)
+
+set out $env(STA_OUT)
+
+proc rsp_bits {low high} {
+  set width [expr {[llength [get_ports dmem_rsp_i*]] / 2}]
+  set ports {}
+  for {set port 0} {$port < 2} {incr port} {
+    for {set bit $low} {$bit <= $high} {incr bit} {
+      lappend ports [get_ports "dmem_rsp_i\[[expr {$width * $port + $bit}]\]"]
+    }
+  }
+  return $ports
+}
+
+proc write_paths {file paths} {
+  set stream [open $file w]
+  foreach path $paths {
+    puts $stream [format "%s\t%s\t%.1f" \
+      [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]] \
+      [get_property $path slack]]
+  }
+  close $stream
+}
+
+# worst path into a named group of flops, reported in full
+proc report_port_path {file from pattern} {
+  set paths [find_timing_paths -from $from -path_delay max \
+    -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack]
+  foreach path $paths {
+    set start [get_property $path startpoint]
+    set end [get_property $path endpoint]
+    if {[regexp $pattern [get_full_name $end]]} {
+      # report_checks frees the path objects, so write the row first
+      write_paths $file.tsv [list $path]
+      report_checks -from $start -to $end -path_delay max \
+        -fields {fanout cap slew} -digits 1 > $file
+      return
+    }
+  }
+  set stream [open $file w]
+  puts $stream "no path found to $pattern"
+  close $stream
+}
+
+# setup summary
+report_worst_slack -max -digits 1 > $out/sta_summary.txt
+report_wns -digits 1 >> $out/sta_summary.txt
+report_tns -digits 1 >> $out/sta_summary.txt
+check_setup -verbose >> $out/sta_summary.txt
+
+# worst path of every endpoint
+write_paths $out/sta_endpoints.tsv [find_timing_paths -path_delay max \
+  -group_path_count 200000 -endpoint_path_count 1 -sort_by_slack]
+report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} \
+  -digits 1 > $out/sta_worst.txt
+
+# the two port-to-flop paths
+report_port_path $out/sta_port_load.txt [rsp_bits 0 63] {u_regfile/.*opnd_o}
+report_port_path $out/sta_port_retry.txt [rsp_bits 64 65] {u_regfile/.*value_q}
+TCL
+
+STA_LIBS="$wc_libs" STA_NETLIST="$results/1_2_yosys.v" STA_SDC="$root/syn/constraint.sdc" \
+  STA_OUT="$out" sta -no_init -no_splash -exit "$out/sta.tcl" >"$out/sta.log" 2>&1 || {
+  tail -n 20 "$out/sta.log"
+  echo "synth: static timing failed, see $out/sta.log" >&2
+  exit 1
+}
+echo "synth: synthesis and timing took $(($(date +%s) - start)) s"
+
+python3 "$root/syn/report.py" "$out" | tee "$out/summary.txt"
+exit "${PIPESTATUS[0]}"
