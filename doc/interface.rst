@@ -392,6 +392,29 @@ Interrupt registers
      - RW
      - Bits 1:0 target thread, bits 7:4 priority (15 is highest)
 
+The lines are sampled into IRQ_RAW in every cycle. In the next cycle the
+enabled pending line of the highest priority among the lines that target a
+thread is registered as that thread's request, and a tie goes to the lower
+line number. The lines are level-sensitive, so the request follows the line
+and a handler must clear its source before it returns.
+
+A thread takes its request at its next packet boundary when STATUS.IE is set
+and the thread is running or parked, not stepping and not being halted. It
+stops issuing, and the entry is made once every older packet of the thread has
+left W (a memop takes its write pass first). The entry writes ELR with the
+address of the next packet not executed, SSR = STATUS, STATUS.IE = 0 and
+CAUSE = 0x80 + line, and the thread continues at EVB + 0x60. A parked thread
+abandons its packet, so ELR holds that packet's address. A request is not
+taken if an older packet clears IE. A waiting thread is woken by a request
+routed to it whatever IE is, and takes the interrupt only if IE is set.
+Handlers are not nested by hardware.
+
+The first handler packet of the reserved thread issues at most 12 cycles after
+its line is asserted, in both modes and under data and fetch retries. The
+bound assumes that the packet at the vector neither ends nor sets up a
+hardware loop and that EVB and the reservation have not changed in the last
+ten cycles. Other threads fetch the vector after the entry.
+
 Thread registers
 ~~~~~~~~~~~~~~~~
 
@@ -429,7 +452,19 @@ Thread t has a block at 0x400 + 0x200 t.
 Start moves a HALTED thread to RUNNING at PC. Halt stops a thread at its next
 packet boundary, abandoning a parked packet. Resume ends WAITING. Step runs one
 packet of a HALTED thread and halts it again. Start and step are ignored unless
-the thread is HALTED, and resume unless it is WAITING. A write of a register
+the thread is HALTED, and resume unless it is WAITING.
+
+A stepped packet that parks waits for its wake and replays. The step ends when
+the packet commits, after its memop write pass, or takes an exception, and the
+thread then halts at the next packet or at the handler. A stepped thread takes
+no interrupt.
+
+R[n] and C[n] are accessed by a debug micro-op that the thread issues in its
+own turn through the normal operand and commit paths. The response is given
+when the micro-op commits, and no other transfer is accepted meanwhile. Debug
+writes do not appear in the commit trace. C[11] returns PC without a micro-op.
+A write of C[11] or C[18] answers SLVERR, and C[19] to C[31] and R[n] at or
+above ``NUM_GPRS`` answer DECERR. A write of a register
 that is read-only answers SLVERR. Access to PC, R[n] or C[n] of a
 thread that is not HALTED answers SLVERR and has no effect. A thread of a
 number at or above ``NUM_THREADS`` answers DECERR.

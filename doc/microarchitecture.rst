@@ -164,6 +164,13 @@ through ``loop_upd_i``, and the decoder holds a loop-end packet of that level
 until it arrives. ``eel_flow`` checks every ``next_pc`` against the true next
 address in E1 and redirects when they differ.
 
+Each thread keeps a copy of the two lines at the start of its most recent
+loop, so a back edge refills the line window at once and requests only the
+lines after them. While a loop's speculative count is above 1, no line past
+the line holding its loop-end packet is requested. The copy is dropped while
+the thread is halted, because code may only be replaced then. A loop-0 body of
+up to two lines is served from the queue without fetching at all.
+
 Register file and bypass
 ------------------------
 
@@ -263,6 +270,79 @@ rules, each found necessary by the protocol model (``doc/models.rst``):
 
 With these rules a non-reserved thread meets the lock of another thread's new
 first pass at most once before one of its attempts finds the bank free.
+
+Interrupts and debug access
+---------------------------
+
+``eel_ctl`` registers the sampled lines in cycle 0 and the routed request of
+each thread (``irq_req_o``, a valid bit and the line) in cycle 1. ``eel_sched``
+then holds the thread's issue and sends an entry micro-op (``pkt_t.irq``, with
+the line in ``uop[0].imm[4:0]``) down the pipe behind the thread's older
+packets. The micro-op takes a turn of any thread but the reserved one, and
+the reserved thread sends it only in its own turn or the turn after. It waits
+while a memop first pass still owes its write micro-op. A parked thread, or a
+woken thread whose replay has not issued, is abandoned with ``abandon_o`` when
+the micro-op is sent.
+
+``eel_flow`` takes the entry when the micro-op reaches W, unless STATUS.IE is
+clear by then. It writes the trace record of the interrupt in that W slot. An
+older packet that parks or faults removes the micro-op, and it is sent again.
+
+``eel_fetch`` keeps the reserved thread's packet at EVB + 0x60 decoded in a
+one-entry vector buffer. The line is requested ahead of every thread, decoded
+through the shared decode stage, and refetched after each use or when EVB or
+the reservation changes. While the entry micro-op is between R and E3,
+``eel_sched`` asks for the buffer as the thread's head (``vec_sel_o``), and its
+next own turn issues the handler's first packet from it. Fetch then restarts
+the thread behind that packet with the running loop state of ``eel_flow``. In
+W, the entry keeps the younger packets only if the handler packet came from the
+buffer for the current vector. Otherwise ``wdec_o`` marks the micro-op with
+``exc``, which removes the younger packets, and fetch is redirected to the
+vector, or to the interrupted packet when IE was cleared. A
+handler packet that reads a control register is held while the micro-op is in
+R or E1, and in the cycle the micro-op is in W it receives the new ELR, SSR,
+CAUSE and STATUS from ``eel_flow`` directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step for the reserved thread
+   * - 0
+     - Line sampled into IRQ_RAW
+   * - 1
+     - Request routed and registered
+   * - 2
+     - Issue stops
+   * - 2 to 6
+     - Entry micro-op sent in the thread's own turn or the next one, after a
+       memop write pass
+   * - 5 to 9
+     - Handler packet issues from the vector buffer in the next own turn
+
+A micro-op that is removed by an older packet's redirect, park or exception is
+sent again, which adds up to four cycles. ``IrqLatency`` in ``eel_sched``
+checks the 12-cycle bound.
+
+A debug access of a halted thread is a micro-op with ``pkt_t.dbg`` set, which
+``eel_sched`` issues in the thread's turn from ``dbg_req_o`` of ``eel_ctl``.
+``eel_flow`` answers with ``dbg_rsp_o`` when it commits. The micro-op changes
+neither PC nor the trace.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Micro-op in slot X0
+   * - Read R[n]
+     - tfrrc with ``fl.cr`` = M0 and ``a`` = Rn, no destination
+   * - Write R[n]
+     - ALU movi with ``imm`` = value and ``d`` = Rn
+   * - Read C[n]
+     - tfrrc with ``fl.cr`` = n, ``a`` = id 32 to 35 for M0 to CS1
+   * - Write C[n]
+     - tfrcr with ``fl.cr`` = n and the value in ``imm`` (``a`` disabled),
+       ``d`` = id 32 to 35 for M0 to CS1
 
 Micro-op fields
 ---------------

@@ -164,10 +164,18 @@ module eel_flow
   assign e1_flow = e1_pkt_q.uop[e1_fs];
   assign e1_has_flow = e1_pkt_q.has_flow && e1_flow.cls == UC_FLOW;
   assign e1_fop = e1_flow.fl.op;
-  // a debug write carries its value in imm
-  assign e1_rs = (e1_pkt_q.dbg && !e1_flow.a.en) ? e1_flow.imm : opnd_i[e1_fs].a[31:0];
+  // a debug write from the control port carries its value in imm
+  assign e1_rs = (e1_pkt_q.dbg && e1_flow.b_imm) ? e1_flow.imm : opnd_i[e1_fs].a[31:0];
   assign e1_rt = opnd_i[e1_fs].b[31:0];
   assign e1_run = run_q[e1_tid];
+
+  // An entry micro-op of the same thread in W hands its ELR, SSR, CAUSE and
+  // STATUS to a handler packet in E1, which the scheduler lets in one cycle
+  // before the entry is written.
+  logic irq_fwd;
+
+  assign irq_fwd = pipe_i[StW].valid && w_q.irq && !w_q.doomed && status_q[e1_tid][0] &&
+                   pipe_i[StW].tid == e1_tid;
 
   // compare of cmpjump
   logic e1_cmpj;
@@ -227,7 +235,7 @@ module eel_flow
         FL_CMPJ: taken = e1_cmpj_res;
         FL_RTE: begin
           taken = 1'b1;
-          target = elr_q[e1_tid];
+          target = irq_fwd ? pc_q[e1_tid] : elr_q[e1_tid];
           target_match = target == e1_pkt_q.next_pc;
         end
         default: taken = 1'b0;
@@ -334,11 +342,11 @@ module eel_flow
       CR_USR:    cr_read = usr_i;
       CR_HIST:   cr_read = hist_i;
       CR_PC:     cr_read = e1_pkt_q.pc;
-      CR_ELR:    cr_read = elr_q[e1_tid];
-      CR_SSR:    cr_read = ssr_q[e1_tid];
-      CR_CAUSE:  cr_read = cause_q[e1_tid];
+      CR_ELR:    cr_read = irq_fwd ? pc_q[e1_tid] : elr_q[e1_tid];
+      CR_SSR:    cr_read = irq_fwd ? status_q[e1_tid] : ssr_q[e1_tid];
+      CR_CAUSE:  cr_read = irq_fwd ? {16'd0, w_q.cause} : cause_q[e1_tid];
       CR_EVB:    cr_read = evb_q[e1_tid];
-      CR_STATUS: cr_read = status_q[e1_tid];
+      CR_STATUS: cr_read = irq_fwd ? (status_q[e1_tid] & ~32'd1) : status_q[e1_tid];
       CR_SCHED:  cr_read = {28'd0, sched_cfg_i.resv_tid, sched_cfg_i.resv_en,
                             sched_cfg_i.dynamic};
       CR_TID:    cr_read = {{(32 - TidW) {1'b0}}, e1_tid};
@@ -539,7 +547,8 @@ module eel_flow
         fast_d[t] = 1'b1;
         fast_pc_d[t] = vec_issue_i.pc;
       end
-      if ((w_irq || w_kill) && w_tid == tid_t'(t)) begin
+      // a doomed micro-op ends the claim as well
+      if (((pipe_i[StW].valid && w_q.irq) || w_kill) && w_tid == tid_t'(t)) begin
         fast_d[t] = 1'b0;
       end
     end
@@ -888,5 +897,73 @@ module eel_flow
   `EEL_COVER(RedirectOwed, |owed_q)
   `EEL_COVER(DoomedPacket, w_q.doomed && pipe_i[StW].valid)
   `EEL_COVER(LoopBothEnds, e1_act && e1_pkt_q.loop_end == 2'b11)
+
+`ifndef SYNTHESIS
+  // commit decision
+  // The early faults are carried again from R, apart from w_q, so that a fault
+  // lost between E1 and W is seen as well.
+  logic fault_r_q;
+  logic fault_e1;
+  logic fault_e2_q;
+  logic fault_e3_q;
+  logic fault_w_q;
+  logic port_error;
+  logic port_retry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_r_q  <= 1'b0;
+      fault_e2_q <= 1'b0;
+      fault_e3_q <= 1'b0;
+      fault_w_q  <= 1'b0;
+    end else begin
+      fault_r_q  <= r_pkt_i.fetch_err || r_pkt_i.illegal || r_pkt_i.is_trap;
+      fault_e2_q <= fault_e1;
+      fault_e3_q <= fault_e2_q;
+      fault_w_q  <= fault_e3_q;
+    end
+  end
+
+  always_comb begin
+    fault_e1   = fault_r_q || |misalign_e1_i;
+    port_error = 1'b0;
+    port_retry = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      port_error |= dstat_w_i[p].active && dstat_w_i[p].code == RSP_ERROR;
+      port_retry |= dstat_w_i[p].active && dstat_w_i[p].code == RSP_RETRY;
+    end
+  end
+
+  `EEL_ASSERT(WdecExclusive, $onehot0({wdec_o.commit, wdec_o.park, wdec_o.exc}) &&
+                             wdec_o.valid == (wdec_o.commit || wdec_o.park || wdec_o.exc))
+  `EEL_ASSERT(CommitClean, !wdec_o.commit || !(fault_w_q || port_error || port_retry))
+  `EEL_ASSERT(ParkOnRetry, !wdec_o.park || (port_retry && !port_error))
+  `EEL_ASSERT(NoRequestOnFault, !(pipe_i[StE1].valid && fault_e1) || !req_ok_e1_o)
+
+  // control registers of a thread change only with its W decision, its
+  // interrupt entry or, for PC, a control port write
+  logic [NUM_THREADS-1:0] ctrl_event;
+  logic [NUM_THREADS-1:0] pc_written;
+  logic [NUM_THREADS-1:0] parked;
+  logic [NUM_THREADS-1:0] excepted;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ctrl_event[t] = (wdec_o.valid && wdec_o.tid == tid_t'(t)) || (w_irq && w_tid == tid_t'(t));
+      pc_written[t] = pc_wr_valid_i && pc_wr_tid_i == tid_t'(t);
+      parked[t]     = wdec_o.valid && wdec_o.park && wdec_o.tid == tid_t'(t);
+      excepted[t]   = wdec_o.valid && wdec_o.exc && wdec_o.tid == tid_t'(t);
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_ctrl_checks
+    `EEL_ASSERT(CtrlOnEvent, !ctrl_event[t] |=> $stable({loop_q[t], elr_q[t], ssr_q[t], cause_q[t],
+                                                        evb_q[t], status_q[t]}))
+    `EEL_ASSERT(PcOnEvent, !(ctrl_event[t] || pc_written[t]) |=> $stable(pc_q[t]))
+    `EEL_ASSERT(ParkKeepsCtrl, parked[t] |=> $stable({pc_q[t], loop_q[t], elr_q[t], ssr_q[t],
+                                                      cause_q[t], evb_q[t], status_q[t]}))
+    `EEL_ASSERT(ExcKeepsLoop, excepted[t] |=> $stable({loop_q[t], evb_q[t]}))
+  end
+`endif
 
 endmodule

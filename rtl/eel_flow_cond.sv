@@ -17,11 +17,16 @@ module eel_flow_cond
 
   `include "eel_assert.svh"
 
-  // A .new value is the compare result only when the compare itself executes.
-  // Conditions are resolved over NumSlots rounds because a compare may be
-  // conditional on the .new result of another compare. The writer enables come
-  // from the micro-ops, never from cmp_i[s].en, to keep en_o off a loop through
-  // the slot units.
+  // A .new value is the compare result only when the compare itself executes,
+  // and a compare may be conditional on the .new result of another compare, so
+  // the conditions form a chain up to four deep. The chain is resolved here for
+  // every combination of the five compare results from the early micro-op
+  // fields, and the late compare results only pick one combination. The writer
+  // enables come from the micro-ops, never from cmp_i[s].en, to keep en_o off a
+  // loop through the slot units.
+  localparam int unsigned NumResults = NumSlots + 1;
+  localparam int unsigned NumCombos = 1 << NumResults;
+
   logic [NumSlots-1:0] writer;
   logic [NumPreds-1:0] old_bit;
 
@@ -41,28 +46,49 @@ module eel_flow_cond
     return !cond.en || (bit_value ^ cond.neg);
   endfunction
 
-  always_comb begin
+  // conditions for one assumed set of compare results
+  function automatic logic [NumSlots-1:0] resolve(logic [NumResults-1:0] results);
     logic [NumPreds-1:0] new_bit;
+    logic [NumSlots-1:0] enable;
 
     new_bit = old_bit;
-    en_o = '1;
+    enable = '1;
     for (int round = 0; round <= NumSlots; round++) begin
       for (int s = 0; s < NumSlots; s++) begin
-        en_o[s] = uop_i[s].cls == UC_NOP || cond_true(uop_i[s].cond, old_bit, new_bit);
+        enable[s] = uop_i[s].cls == UC_NOP || cond_true(uop_i[s].cond, old_bit, new_bit);
       end
       if (round < NumSlots) begin
         new_bit = old_bit;
         for (int s = 0; s < NumSlots; s++) begin
-          if (writer[s] && en_o[s]) begin
-            new_bit[uop_i[s].pd] = cmp_i[s].val[0];
+          if (writer[s] && enable[s]) begin
+            new_bit[uop_i[s].pd] = results[s];
           end
         end
         if (cmpj_i) begin
-          new_bit[cmpj_pd_i] = cmpj_res_i;
+          new_bit[cmpj_pd_i] = results[NumSlots];
         end
       end
     end
+    return enable;
+  endfunction
+
+  logic [NumCombos-1:0][NumSlots-1:0] en_combo;
+  logic [NumResults-1:0]              results;
+
+  always_comb begin
+    for (int combo = 0; combo < NumCombos; combo++) begin
+      en_combo[combo] = resolve(NumResults'(combo));
+    end
   end
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      results[s] = cmp_i[s].val[0];
+    end
+    results[NumSlots] = cmpj_res_i;
+  end
+
+  assign en_o = en_combo[results];
 
   // unconditional compares drive their .new value
   for (genvar s = 0; s < NumSlots; s++) begin : g_check

@@ -209,14 +209,16 @@ module eel_regfile
     for (genvar i = 0; i < NumRegIds; i++) begin : g_gpr
       if (i < NUM_GPRS || i >= IdM0) begin : g_flop
         logic        armed;
+        logic        write_en;
         logic [31:0] value_q;
 
         assign armed = w_own && w_hit[i];
+        assign write_en = commit && armed;
 
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
             value_q <= '0;
-          end else if (commit && armed) begin
+          end else if (write_en) begin
             value_q <= w_data[i];
           end
         end
@@ -478,6 +480,71 @@ module eel_regfile
   `EEL_ASSERT(EHistClash, !w_valid || $onehot0({w_set_q.hist_en, xu_w_i[0].hist_en, xu_w_i[1].hist_en}))
   `EEL_ASSERT(ECommitValid, !wdec_i.valid || (w_valid && wdec_i.tid == pipe_i[StW].tid))
   `EEL_ASSERT(ECommitOutcome, !commit || !(wdec_i.park || wdec_i.exc))
+
+  // commit atomicity
+  // A register's write enable must be exactly a commit of its thread's W packet
+  // with an enabled lane that names it. Predicates, OVF and HIST have no
+  // separate enable, so they are compared with their expected next value.
+  logic [NUM_THREADS-1:0]                      commit_own;
+  logic [NumRegIds-1:0]                        lane_hit;
+  logic [NumPreds-1:0]                         pred_written;
+  logic                                        usr_written;
+  logic                                        hist_written;
+  logic [NUM_THREADS-1:0][NumPreds-1:0][7:0]   pred_expect_q;
+  logic [NUM_THREADS-1:0]                      ovf_expect_q;
+  logic [NUM_THREADS-1:0][31:0]                hist_expect_q;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      commit_own[t] = wdec_i.valid && wdec_i.commit && wdec_i.tid == tid_t'(t) &&
+                      pipe_i[StW].valid && pipe_i[StW].tid == tid_t'(t);
+    end
+
+    for (int i = 0; i < NumRegIds; i++) begin
+      lane_hit[i] = 1'b0;
+      for (int l = 0; l < NumLanes + NumSlots; l++) begin
+        lane_hit[i] |= w_all[l].en && w_all[l].id == RegIdW'(i);
+        lane_hit[i] |= w_all[l].en && w_all[l].pair && high_id(w_all[l].id) == RegIdW'(i);
+      end
+    end
+
+    for (int k = 0; k < NumPreds; k++) begin
+      pred_written[k] = w_set_q.pred_en[k];
+      for (int x = 0; x < 2; x++) begin
+        pred_written[k] |= xu_w_i[x].pred.en && xu_w_i[x].pred.pd == 2'(k);
+      end
+    end
+    usr_written  = w_set_q.usr_en || xu_w_i[0].usr_set || xu_w_i[1].usr_set;
+    hist_written = w_set_q.hist_en || xu_w_i[0].hist_en || xu_w_i[1].hist_en;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_expect_q <= '0;
+      ovf_expect_q  <= '0;
+      hist_expect_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int k = 0; k < NumPreds; k++) begin
+          pred_expect_q[t][k] <= (commit_own[t] && pred_written[k]) ? w_pred[k] : pred_q[t][k];
+        end
+        ovf_expect_q[t]  <= (commit_own[t] && usr_written) ? w_ovf : ovf_q[t];
+        hist_expect_q[t] <= (commit_own[t] && hist_written) ? w_hist : hist_q[t];
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_commit_checks
+    for (genvar i = 0; i < NumRegIds; i++) begin : g_reg
+      if (i < NUM_GPRS || i >= IdM0) begin : g_flop
+        `EEL_ASSERT(GprWriteEnable, g_thread[t].g_gpr[i].g_flop.write_en == (commit_own[t] &&
+                                    lane_hit[i]))
+      end
+    end
+    `EEL_ASSERT(PredCommit, pred_q[t] == pred_expect_q[t])
+    `EEL_ASSERT(UsrCommit, ovf_q[t] == ovf_expect_q[t])
+    `EEL_ASSERT(HistCommit, hist_q[t] == hist_expect_q[t])
+  end
 
   `EEL_ASSERT_KNOWN(EKnownOpnd, opnd_o)
   `EEL_ASSERT_KNOWN(EKnownCs, cs_o)

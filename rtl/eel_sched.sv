@@ -112,6 +112,7 @@ module eel_sched
   thread_vec_t                    irq_pend;
   thread_vec_t                    irq_live;
   thread_vec_t                    irq_early;
+  thread_vec_t                    irq_near;
   thread_vec_t                    irq_cand;
   thread_vec_t                    irq_hold;
   thread_vec_t                    irq_abandon;
@@ -445,35 +446,43 @@ module eel_sched
                     state_q[t] == TS_RUNNING && !step_q[t] && !halt_q[t] && !run_ctl_i.halt[t];
       irq_live[t] = 1'b0;
       irq_early[t] = 1'b0;
+      irq_near[t] = 1'b0;
       older_near[t] = 1'b0;
       for (int s = 0; s < NumStages; s++) begin
         if (valid_q[s] && tid_q[s] == tid_t'(t) && irq_st_q[s]) begin
           irq_live[t] = 1'b1;
           irq_early[t] |= s != StW;
+          irq_near[t] |= s <= StE1;
         end
         if (valid_q[s] && tid_q[s] == tid_t'(t) && !irq_st_q[s] && s <= StE1) begin
           older_near[t] = 1'b1;
         end
       end
-      irq_cand[t] = irq_pend[t] && !irq_live[t] && !write_due[t];
+      irq_cand[t] = irq_pend[t] && !irq_live[t] && !write_due[t] && !wait_hold[t];
       vec_sel[t] = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t) && irq_early[t] &&
                    !vec_done_q[t] && !older_near[t];
-      irq_hold[t] = (irq_pend[t] || irq_live[t]) && !vec_sel[t];
+      // ELR, SSR, CAUSE and STATUS of the entry reach E1 from W at the earliest
+      irq_hold[t] = ((irq_pend[t] || irq_live[t]) && !vec_sel[t]) ||
+                    (head_pkt_i[t].cr_rd && irq_near[t]);
     end
   end
 
+  // The reserved thread sends its micro-op in its own turn or the one after,
+  // so that its next own turn finds the micro-op in E2 or E3.
   always_comb begin
     logic resv_turn;
+    logic resv_next;
 
     resv_turn = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == turn_q;
+    resv_next = sched_cfg_i.resv_en && sched_cfg_i.resv_tid + tid_t'(1) == turn_q;
     marker_slot = 1'b0;
     marker_tid = '0;
-    if (sched_cfg_i.resv_en && irq_cand[sched_cfg_i.resv_tid]) begin
+    if (sched_cfg_i.resv_en && irq_cand[sched_cfg_i.resv_tid] && (resv_turn || resv_next)) begin
       marker_slot = 1'b1;
       marker_tid = sched_cfg_i.resv_tid;
     end else if (!resv_turn) begin
       for (int t = MaxThreads - 1; t >= 0; t--) begin
-        if (irq_cand[t]) begin
+        if (irq_cand[t] && !(sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t))) begin
           marker_slot = 1'b1;
           marker_tid = tid_t'(t);
         end
@@ -492,20 +501,17 @@ module eel_sched
     op_pkt = dbg_slot ? debug_packet(dbg_i.write, dbg_i.cr, dbg_i.num, dbg_i.data) : entry_packet(irq_req_i[marker_tid].line);
   end
 
-  // The entry micro-op claims a control register write, so that a handler
-  // packet that reads ELR, SSR, CAUSE or STATUS waits until the entry is done.
   function automatic pkt_t entry_packet(input logic [IrqLineW-1:0] line);
     pkt_t pkt;
     pkt = '0;
     pkt.irq = 1'b1;
-    pkt.cr_wr = 1'b1;
     pkt.uop[0].imm[IrqLineW-1:0] = line;
     return pkt;
   endfunction
 
   // A register write is a movi in X0. Other accesses are a tfrrc or tfrcr in
   // X0, where a general register is read through the M0 case of tfrrc and a
-  // written value comes in imm.
+  // written value comes in imm with b_imm set.
   function automatic pkt_t debug_packet(input logic write, input logic cr, input logic [4:0] num,
                                         input logic [31:0] data);
     pkt_t    pkt;
@@ -541,6 +547,7 @@ module eel_sched
       uop.fl.op = write ? FL_TFRCR : FL_TFRRC;
       uop.fl.cr = cr ? num : 5'(CR_M0);
       if (write) begin
+        uop.b_imm = 1'b1;
         uop.d = '{en: reg_cr, pair: 1'b0, id: id};
         pkt.wr_short[id] = reg_cr;
         pkt.cr_wr = 1'b1;
@@ -784,30 +791,153 @@ module eel_sched
   `EEL_ASSERT(VecSelReserved, (vec_sel & ~irq_live) == '0)
   `EEL_COVER(IrqFastIssue, irq_done)
 
-  // reservation bound and scoreboard checks
-  thread_vec_t       ready_full;
-  logic              resv_ready;
-  logic              resv_issue;
-  logic        [2:0] resv_wait_q;
-  sched_cfg_t        cfg_q;
-  logic              sb_violation;
+  // reservation bound
+  // The bound restarts for three cycles after a configuration change, because
+  // a packet issued under the old configuration in a foreign turn can still
+  // hold the first own turn by its result distance. Interrupt cycles are left
+  // to IrqLatency.
+  logic       resv_issue;
+  logic       sb_violation;
+  sched_cfg_t cfg_prev_q;
+  logic [1:0] cfg_age_q;
+  logic [1:0] cfg_age;
+  logic       resv_eligible;
+  logic       resv_eligible_q;
+  logic       resv_en_q;
+  logic       resv_turn_q;
+  tid_t       resv_tid_q;
+  logic       resv_entered;
+  logic [2:0] resv_missed;
+  logic [2:0] resv_missed_q;
 
   always_comb begin
-    ready_full = ready & ~wdec_kill;
-    resv_ready = sched_cfg_i.resv_en && ready_full[sched_cfg_i.resv_tid];
     resv_issue = issue && sched_cfg_i.resv_en && sel_tid == sched_cfg_i.resv_tid;
+
+    if (sched_cfg_i != cfg_prev_q) begin
+      cfg_age = '0;
+    end else if (cfg_age_q != 2'd3) begin
+      cfg_age = cfg_age_q + 2'd1;
+    end else begin
+      cfg_age = cfg_age_q;
+    end
+
+    resv_eligible = sched_cfg_i.resv_en && exists[resv] && cfg_age == 2'd3 &&
+                    state_q[resv] == TS_RUNNING && head_valid_i[resv] &&
+                    !redirect_kill[resv] && !wdec_kill[resv] &&
+                    !halt_q[resv] && !run_ctl_i.halt[resv] && !step_q[resv] &&
+                    !wait_hold[resv] && !(irq_req_i[resv].valid && irq_ie_i[resv]) &&
+                    !irq_live[resv];
+
+    // an issue is judged in R, where write micro-ops count and entry micro-ops do not
+    resv_entered = valid_q[StR] && tid_q[StR] == resv_tid_q && !irq_st_q[StR];
+    resv_missed  = (resv_eligible_q && !resv_entered) ? resv_missed_q + 3'd1 : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      resv_wait_q <= '0;
-      cfg_q       <= '0;
+      cfg_prev_q      <= '0;
+      cfg_age_q       <= '0;
+      resv_eligible_q <= 1'b0;
+      resv_en_q       <= 1'b0;
+      resv_turn_q     <= 1'b0;
+      resv_tid_q      <= '0;
+      resv_missed_q   <= '0;
     end else begin
-      cfg_q <= sched_cfg_i;
-      if (resv_ready && !resv_issue && cfg_q == sched_cfg_i) begin
-        resv_wait_q <= resv_wait_q + 1'b1;
-      end else begin
-        resv_wait_q <= '0;
+      cfg_prev_q      <= sched_cfg_i;
+      cfg_age_q       <= cfg_age;
+      resv_eligible_q <= resv_eligible;
+      resv_en_q       <= sched_cfg_i.resv_en;
+      resv_turn_q     <= turn_q == resv;
+      resv_tid_q      <= resv;
+      resv_missed_q   <= resv_missed;
+    end
+  end
+
+  // scoreboard shadow
+  // The stages after R are tracked apart from valid_q and removed by the stage
+  // control rules. A packet in R is checked against every older packet of its
+  // thread, removed in this cycle or not, and its distance to a packet in
+  // stage s is s.
+  localparam int unsigned ShortDistance = 2;
+  localparam int unsigned LongDistance = 4;
+  localparam int unsigned StoreDistance = 3;
+
+  typedef struct packed {
+    logic                valid;
+    tid_t                tid;
+    logic                mwr;
+    reg_mask_t           wr_short;
+    reg_mask_t           wr_long;
+    logic [NumPreds-1:0] pwr_short;
+    logic [NumPreds-1:0] pwr_long;
+    logic                usr_wr;
+    logic                hist_wr;
+    logic                cr_wr;
+  } shadow_t;
+
+  shadow_t [NumStages-1:0]     shadow;
+  shadow_t [NumStages-1:StE1]  shadow_q;
+  logic    [NumStages-1:0]     shadow_live;
+  logic                        shadow_mismatch;
+  logic                        sb_short_hit;
+  logic                        sb_long_hit;
+  logic                        sb_store_hit;
+
+  always_comb begin
+    shadow[StR] = '{
+      valid: valid_q[StR],
+      tid: tid_q[StR],
+      mwr: r_pkt_q.mwr,
+      wr_short: r_pkt_q.wr_short,
+      wr_long: r_pkt_q.wr_long,
+      pwr_short: r_pkt_q.pwr_short,
+      pwr_long: r_pkt_q.pwr_long,
+      usr_wr: r_pkt_q.usr_wr,
+      hist_wr: r_pkt_q.hist_wr,
+      cr_wr: r_pkt_q.cr_wr
+    };
+    for (int s = StE1; s < NumStages; s++) begin
+      shadow[s] = shadow_q[s];
+    end
+
+    shadow_mismatch = 1'b0;
+    for (int s = 0; s < NumStages; s++) begin
+      shadow_live[s] = shadow[s].valid &&
+                       !(s <= StE1 && redirect_kill[shadow[s].tid] && !shadow[s].mwr);
+      shadow_mismatch |= pipe_o[s].valid != shadow_live[s];
+      shadow_mismatch |= shadow_live[s] && pipe_o[s].tid != shadow[s].tid;
+    end
+
+    sb_short_hit = 1'b0;
+    sb_long_hit  = 1'b0;
+    sb_store_hit = 1'b0;
+    for (int s = StE1; s < NumStages; s++) begin
+      logic older;
+      logic short_hit;
+      logic long_hit;
+
+      older     = shadow[StR].valid && shadow[s].valid && shadow[s].tid == shadow[StR].tid;
+      short_hit = |(r_pkt_q.rd_mask & shadow[s].wr_short) ||
+                  |(r_pkt_q.prd_mask & shadow[s].pwr_short);
+      long_hit  = |(r_pkt_q.rd_mask & shadow[s].wr_long) ||
+                  |(r_pkt_q.prd_mask & shadow[s].pwr_long) ||
+                  (r_pkt_q.usr_rd && shadow[s].usr_wr) ||
+                  (r_pkt_q.hist_rd && shadow[s].hist_wr) ||
+                  (r_pkt_q.cr_rd && shadow[s].cr_wr);
+      sb_short_hit |= older && short_hit && s < ShortDistance;
+      sb_long_hit  |= older && long_hit && s < LongDistance;
+      sb_store_hit |= older && (r_pkt_q.has_store || r_pkt_q.has_memop) && !r_pkt_q.mwr &&
+                      s < StoreDistance;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= '0;
+    end else begin
+      for (int s = StE1; s < NumStages; s++) begin
+        shadow_q[s]       <= shadow[s-1];
+        shadow_q[s].valid <= shadow_live[s-1] && !wdec_kill[shadow[s-1].tid];
       end
     end
   end
@@ -868,15 +998,24 @@ module eel_sched
                              (in_e2[sel_tid] && close_e2));
   end
 
-  `EEL_ASSERT(ResvBound, resv_wait_q < 3'd4)
+  `EEL_ASSERT(ResvBound, resv_missed < 3'd4)
+  `EEL_ASSERT(ResvEligibleIssues, !(resv_eligible_q && resv_turn_q) || resv_entered)
+  `EEL_ASSERT(ResvNotForeignTurn, !(resv_en_q && resv_entered) || resv_turn_q)
+  `EEL_ASSERT(ResvTurnKept, !(resv_en_q && resv_turn_q && valid_q[StR]) ||
+                            tid_q[StR] == resv_tid_q)
   `EEL_ASSERT(ResvOwnTurn, !(resv_issue && sel_tid != turn_q))
   `EEL_ASSERT(ScoreboardDistance, !sb_violation)
+  `EEL_ASSERT(ShadowPipe, !shadow_mismatch)
+  `EEL_ASSERT(ShortResultDistance, !sb_short_hit)
+  `EEL_ASSERT(LongResultDistance, !sb_long_hit)
+  `EEL_ASSERT(StoreAfterOlder, !sb_store_hit)
   `EEL_ASSERT(OneIssue, $onehot0(grant))
   `EEL_ASSERT(IssueRunning, !issue || state_q[sel_tid] == TS_RUNNING)
   `EEL_ASSERT(IssueExists, !issue || exists[sel_tid])
   `EEL_ASSERT(IssueHeadValid, !issue || head_valid_i[sel_tid])
   `EEL_ASSERT(NoIssueAfterWait, !issue || !wait_hold[sel_tid])
-  `EEL_ASSERT(AbandonParked, !abandon_o.valid || state_q[abandon_o.tid] == TS_PARKED)
+  `EEL_ASSERT(AbandonParked, !abandon_o.valid || state_q[abandon_o.tid] == TS_PARKED ||
+                             (marker_slot && marker_tid == abandon_o.tid && replay_q[marker_tid]))
   `EEL_ASSERT(RStageFromIssue, valid_q[StR] |-> $past(issue || write_issue || op_issue) && $past(tid_d[StR])
                               == tid_q[StR])
   `EEL_ASSERT(PipeE1, valid_q[StE1] |-> $past(pipe_o[StR].valid) && $past(pipe_o[StR].tid)
@@ -899,7 +1038,7 @@ module eel_sched
   `EEL_ASSERT_KNOWN(StateKnown, state_o)
 
   for (genvar t = 0; t < MaxThreads; t++) begin : g_thread_checks
-    `EEL_ASSERT(IdleUnlessRunning, state_q[t] == TS_RUNNING || !in_flight[t])
+    `EEL_ASSERT(IdleUnlessRunning, state_q[t] == TS_RUNNING || !in_flight[t] || dbg_sent_q)
     `EEL_ASSERT(AbsentHalted, exists[t] || state_q[t] == TS_HALTED)
     `EEL_ASSERT(StepOnePacket, !(step_q[t] && in_flight[t] && grant[t]))
     `EEL_ASSERT(MemopOwnTurn, !(grant[t] && memop_head[t] && turn_q != tid_t'(t)))

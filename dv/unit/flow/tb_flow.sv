@@ -47,6 +47,11 @@ module tb_flow;
   trace_st_t [NumPorts-1:0]    st_w;
   trace_t                      trace;
 
+  logic [MaxThreads-1:0]           irq_ie;
+  logic [MaxThreads-1:0][31:0]     evb;
+  logic [MaxThreads-1:0][3:0][31:0] run_loop;
+  dbg_rsp_t                        dbg_rsp;
+
   eel_flow #(
     .NUM_THREADS(4)
   ) dut (
@@ -78,10 +83,10 @@ module tb_flow;
     .rf_trace_i(rf_trace),
     .st_w_i(st_w),
     .trace_o(trace),
-    .irq_ie_o(),
-    .evb_o(),
-    .run_o(),
-    .dbg_rsp_o()
+    .irq_ie_o(irq_ie),
+    .evb_o(evb),
+    .run_o(run_loop),
+    .dbg_rsp_o(dbg_rsp)
   );
 
   // pipeline with the removal rules of the scheduler

@@ -37,6 +37,9 @@ module tb_sched
   tid_t                           perf_issue_tid;
   logic                           perf_empty;
 
+  logic [MaxThreads-1:0] vec_sel;
+  vec_issue_t            vec_issue;
+
   eel_sched #(
     .NUM_THREADS(NUM_THREADS)
   ) u_dut (
@@ -59,8 +62,8 @@ module tb_sched
     .perf_issue_o    (perf_issue),
     .perf_issue_tid_o(perf_issue_tid),
     .perf_empty_o    (perf_empty),
-    .vec_sel_o       (),
-    .vec_issue_o     ()
+    .vec_sel_o       (vec_sel),
+    .vec_issue_o     (vec_issue)
   );
 
   initial clk = 1'b0;
