@@ -1,0 +1,90 @@
+`include "eel_assert.svh"
+
+module eel_cover_sched
+  import eel_pkg::*;
+#(
+  parameter int unsigned NUM_THREADS = 4
+) (
+  input logic                           clk_i,
+  input logic                           rst_ni,
+  input thread_state_e [MaxThreads-1:0] state_i,
+  // observers look at a few fields of whole structs
+  /* verilator lint_off UNUSEDSIGNAL */
+  input sched_cfg_t                     sched_cfg_i,
+  input logic                           pop_valid_i,
+  input tid_t                           pop_tid_i,
+  input kill_t                          abandon_i,
+  input vec_issue_t                     vec_issue_i
+  /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // thread state transitions of any thread
+  thread_state_e [MaxThreads-1:0] state_q;
+  logic [3:0][3:0]                seen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= {MaxThreads{TS_HALTED}};
+    end else begin
+      state_q <= state_i;
+    end
+  end
+
+  always_comb begin
+    seen = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (state_q[t] != state_i[t]) seen[state_q[t]][state_i[t]] = 1'b1;
+    end
+  end
+
+  `EEL_COVER(HaltedToRunning, seen[TS_HALTED][TS_RUNNING])
+  `EEL_COVER(RunningToWaiting, seen[TS_RUNNING][TS_WAITING])
+  `EEL_COVER(RunningToParked, seen[TS_RUNNING][TS_PARKED])
+  `EEL_COVER(ParkedToRunning, seen[TS_PARKED][TS_RUNNING])
+  `EEL_COVER(WaitingToRunning, seen[TS_WAITING][TS_RUNNING])
+  `EEL_COVER(RunningToHalted, seen[TS_RUNNING][TS_HALTED])
+  `EEL_COVER(ParkedToHalted, seen[TS_PARKED][TS_HALTED])
+  `EEL_COVER(WaitingToHalted, seen[TS_WAITING][TS_HALTED])
+
+  // modes, with and without reservation
+  `EEL_COVER(IssueInterleaved, pop_valid_i && !sched_cfg_i.dynamic && !sched_cfg_i.resv_en)
+  `EEL_COVER(IssueInterleavedResv, pop_valid_i && !sched_cfg_i.dynamic && sched_cfg_i.resv_en)
+  `EEL_COVER(IssueDynamic, pop_valid_i && sched_cfg_i.dynamic && !sched_cfg_i.resv_en)
+  `EEL_COVER(IssueDynamicResv, pop_valid_i && sched_cfg_i.dynamic && sched_cfg_i.resv_en)
+
+  // Turns rotate every cycle, so one thread issuing in two cycles in a row
+  // has taken at least one turn that was not its own.
+  logic pop_valid_q;
+  tid_t pop_tid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_valid_q <= 1'b0;
+      pop_tid_q   <= '0;
+    end else begin
+      pop_valid_q <= pop_valid_i;
+      pop_tid_q   <= pop_tid_i;
+    end
+  end
+
+  `EEL_COVER(TurnTaken, pop_valid_i && pop_valid_q && pop_tid_i == pop_tid_q &&
+                        sched_cfg_i.dynamic)
+
+  // halts and interrupts
+  `EEL_COVER(ParkedAbandoned, abandon_i.valid)
+  `EEL_COVER(VectorIssued, vec_issue_i.valid)
+
+endmodule
+
+bind eel_sched eel_cover_sched #(
+  .NUM_THREADS(NUM_THREADS)
+) u_cover (
+  .clk_i(clk_i),
+  .rst_ni(rst_ni),
+  .state_i(state_o),
+  .sched_cfg_i(sched_cfg_i),
+  .pop_valid_i(pop_valid_o),
+  .pop_tid_i(pop_tid_o),
+  .abandon_i(abandon_o),
+  .vec_issue_i(vec_issue_o)
+);
