@@ -42,6 +42,8 @@ The harness counts consecutive eligible cycles without an issue and asserts
 that the count stays below 4. An issue is a packet that enters R one cycle
 later, which includes the write micro-op of a memop. The harness also
 asserts that an eligible cycle in the thread's own turn issues.
+In simulation, ``eel_sched`` checks the same rules with ``ResvBound``,
+``ResvEligibleIssues``, ``ResvNotForeignTurn`` and ``ResvTurnKept``.
 
 Scoreboard
 ----------
@@ -61,7 +63,9 @@ masks) and removes entries by the rules of the stage control section:
 a redirect removes R and E1 except write micro-ops, and a park or exception
 decision removes R to E3. It asserts that ``pipe_o`` matches the shadow
 stages. Packets inserted by the scheduler (write, entry and debug micro-ops)
-are checked like popped packets.
+are checked like popped packets. In simulation, ``eel_sched`` keeps its own
+shadow of the stages after R and checks it with ``ShadowPipe``,
+``ShortResultDistance``, ``LongResultDistance`` and ``StoreAfterOlder``.
 
 Commit atomicity
 ----------------
@@ -87,6 +91,11 @@ The flow proof checks the decision of ``eel_flow`` on its own:
   SA1, LC1, ELR, SSR, CAUSE, EVB and STATUS (PC may change only by a control
   port write), and an exception changes neither the loop registers nor EVB,
 * a SCHED write follows a commit.
+
+In simulation, ``GprWriteEnable``, ``PredCommit``, ``UsrCommit`` and
+``HistCommit`` in ``eel_regfile`` and ``WdecExclusive``, ``CommitClean``,
+``ParkOnRetry``, ``NoRequestOnFault``, ``CtrlOnEvent``, ``PcOnEvent``,
+``ParkKeepsCtrl`` and ``ExcKeepsLoop`` in ``eel_flow`` check commit atomicity.
 
 Memory writes are performed by the memory only under the port contract. The
 core guarantees that no request leaves from a packet whose fault is known in
