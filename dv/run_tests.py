@@ -34,6 +34,7 @@ class Run:
     swake: int = 0
     inject_threads: int = 0xF
     reset_at: int = 0
+    extra: tuple = ()
 
     @property
     def tag(self):
@@ -42,6 +43,8 @@ class Run:
             text += f"_t{self.inject_threads:x}"
         if self.reset_at:
             text += f"_r{self.reset_at}"
+        for item in self.extra:
+            text += "_" + re.sub(r"[^0-9a-z]+", "", item.split("=")[0]) + item.split("=")[-1]
         return text
 
     @property
@@ -52,6 +55,8 @@ class Run:
             text += f" inject_threads={self.inject_threads:x}"
         if self.reset_at:
             text += f" reset_at={self.reset_at}"
+        if self.extra:
+            text += " " + " ".join(self.extra)
         return text
 
     def plusargs(self):
@@ -60,7 +65,7 @@ class Run:
                 f"+inject_threads={self.inject_threads:x}"]
         if self.reset_at:
             args += [f"+reset_at={self.reset_at}", "+stale_rsp=1"]
-        return args
+        return args + list(self.extra)
 
 
 QUICK_RUNS = [Run(0, 1), Run(1, 1)]
@@ -89,7 +94,22 @@ DYN_TARGET = 1.8
 RESV_CASE = "m_resv"
 RESV_RUNS = [Run(0, 31, 10, 10, 2, inject_threads=0xE), Run(1, 32, 10, 10, 2, inject_threads=0xE)]
 RESV_TARGET = 4
-MEASURE_CASES = (MAC_CASE, DYN_CASE, RESV_CASE)
+IRQ_CASE = "i_irq_latency"
+IRQ_EXTRA = ("+irq_jitter=60", "+vec_retry=50")
+IRQ_RUNS = [Run(0, 51, 10, 10, 2, extra=IRQ_EXTRA), Run(1, 52, 10, 10, 2, extra=IRQ_EXTRA)]
+IRQ_TARGET = 12
+# cycles from the issue of a packet in S to its trace record, the cycle after its W
+ISSUE_TO_RECORD = 6
+MEASURE_CASES = (MAC_CASE, DYN_CASE, RESV_CASE, IRQ_CASE)
+
+# halt and restart, and mode and reservation changes, in mid-traffic
+CONTROL_RUNS = [
+    Run(0, 41, 10, 10, 2, extra=("+ctl=halt",)),
+    Run(1, 42, 10, 10, 2, extra=("+ctl=halt",)),
+    Run(0, 43, 5, 5, 0, extra=("+ctl=sched",)),
+    Run(1, 44, 5, 5, 0, extra=("+ctl=sched",)),
+]
+CONTROL_CASES = ("rand_", "four_threads", "loop_threads")
 
 UNIT_SEEDS_QUICK = [1]
 UNIT_SEEDS_FULL = [1, 2, 3]
@@ -199,6 +219,10 @@ def masked_addresses(config):
     return {parse_number(item) for item in config["mask_store"].split(",") if item.strip()}
 
 
+def masked_registers(config):
+    return {item.strip() for item in config.get("mask_reg", "").split(",") if item.strip()}
+
+
 def expected_words(config):
     words = []
     for item in config.get("expect_word", "").split(","):
@@ -215,7 +239,11 @@ def case_modes(config):
 
 
 # a store is masked when it touches the word at a listed address
-def mask_stores(threads, masked):
+def mask_stores(threads, masked, registers=()):
+    if registers:
+        pattern = re.compile(r" (" + "|".join(registers) + r")=[0-9a-f]+")
+        threads = {tid: [pattern.sub(r" \1=*", row) for row in rows]
+                   for tid, rows in threads.items()}
     if not masked:
         return threads
 
@@ -299,6 +327,49 @@ def reset_problems(text):
     return []
 
 
+CR_NAMES = {"sa0": 0, "lc0": 1, "sa1": 2, "lc1": 3, "m0": 5, "m1": 6, "usr": 7, "cs0": 8,
+            "cs1": 9, "hist": 10, "elr": 12, "ssr": 13, "cause": 14, "evb": 15, "status": 16}
+WRITE_RE = re.compile(r" ([a-z]+\d*)=([0-9a-f]+)(?= )")
+
+
+# registers read through the debug window against the ISS state after the same records
+def debug_problems(output, reference):
+    rows = [row.split()[2:] for row in output.splitlines() if row.startswith("TB DEBUG ")]
+    if not rows:
+        return []
+    tid = int(output.split("TB DEBUG T", 1)[1].split()[0])
+    head = dict(item.split("=") for item in rows[0][1:])
+    count = int(head["records"])
+    records = reference.get(tid, [])
+    if len(records) < count:
+        return [f"debug: the ISS has {len(records)} records of T{tid}, the window was read after {count}"]
+    state = {f"r{n}": 0 for n in range(32)}
+    state.update({f"c{n}": 0 for n in range(19)})
+    state["c18"] = tid
+    preds = [0, 0, 0, 0]
+    for row in records[:count]:
+        for name, value in WRITE_RE.findall(row + " "):
+            value = int(value, 16)
+            if re.fullmatch(r"r\d+", name):
+                state[name] = value
+            elif re.fullmatch(r"p[0-3]", name):
+                preds[int(name[1])] = value
+            elif name in CR_NAMES:
+                state[f"c{CR_NAMES[name]}"] = value
+    state["c4"] = preds[0] | preds[1] << 8 | preds[2] << 16 | preds[3] << 24
+    expected_pc = int(records[count - 1].split("-> ")[1], 16) if count else None
+    problems = []
+    if expected_pc is not None and int(head["pc"], 16) != expected_pc:
+        problems.append(f"debug: T{tid} PC reads {head['pc']}, the ISS gives {expected_pc:08x}")
+    for row in rows[1:]:
+        name, value = row[1].split("=")
+        if name == "c17":
+            continue
+        if int(value, 16) != state[name]:
+            problems.append(f"debug: T{tid} {name} reads {value}, the ISS gives {state[name]:08x}")
+    return problems
+
+
 @dataclass
 class CaseRun:
     case: str
@@ -326,6 +397,7 @@ def run_case(case, runs, tb_bin, iss_bin):
             return [(case.stem, "assemble", False, f"assembler wrote no {name}")], []
     config = read_config(image)
     masked = masked_addresses(config)
+    registers = masked_registers(config)
     words = expected_words(config)
     modes = case_modes(config)
 
@@ -334,7 +406,7 @@ def run_case(case, runs, tb_bin, iss_bin):
                      log=work / "iss.out")
     if code != 0 or not iss_log.exists():
         return [(case.stem, "iss", False, f"ISS failed: {tail(text, 3).strip()}")], []
-    iss_threads = mask_stores(split_threads(iss_log.read_text()), masked)
+    iss_threads = mask_stores(split_threads(iss_log.read_text()), masked, registers)
     if not iss_threads:
         return [(case.stem, "iss", False, "ISS log is empty")], []
     if config.get("check"):
@@ -342,6 +414,9 @@ def run_case(case, runs, tb_bin, iss_bin):
         results.append((case.stem, f"iss check={config['check']}", not problems,
                         "; ".join(problems) or "kernel outputs match"))
 
+    # the ISS takes its interrupts and wakes from each testbench log, so these runs are
+    # compared with their own replay and not with each other
+    replay = any(key in config for key in ("irq", "ctl", "debug"))
     first_threads = None
     first_label = None
     for config_run in [item for item in runs if item.mode in modes]:
@@ -351,20 +426,33 @@ def run_case(case, runs, tb_bin, iss_bin):
         timed_log = work / f"rtl_{tag}.tlog"
         cmd = [str(tb_bin), f"+dir={image}", f"+log={rtl_log}", f"+tlog={timed_log}"]
         cmd += config_run.plusargs()
+        cmd.append("+iss_records=" + ",".join(str(len(iss_threads.get(tid, [])))
+                                                for tid in range(4)))
         code, text = run(cmd, log=work / f"rtl_{tag}.out")
         verdict = last_line(text) if code is not None else text
         if not verdict.startswith("TB PASS"):
             results.append((case.stem, label, False, verdict or f"testbench exited with {code}"))
             continue
         log_text = rtl_log.read_text() if rtl_log.exists() else ""
-        rtl_threads = mask_stores(split_threads(log_text), masked)
-        problems = compare_logs(iss_threads, rtl_threads, "iss", "rtl")
+        rtl_threads = mask_stores(split_threads(log_text), masked, registers)
+        reference = iss_threads
+        problems = []
+        if replay:
+            replay_log = work / f"iss_{tag}.log"
+            code, iss_text = run([str(iss_bin), "--dir", str(image), "--log", str(replay_log),
+                                  "--irq-log", str(rtl_log)], log=work / f"iss_{tag}.out")
+            if code != 0:
+                problems.append(f"ISS replay exited with {code}: {tail(iss_text, 2).strip()}")
+            reference = mask_stores(split_threads(replay_log.read_text()), masked, registers) \
+                if replay_log.exists() else {}
+            problems += debug_problems(text, reference)
+        problems += compare_logs(reference, rtl_threads, "iss", "rtl")
         if config_run.reset_at:
             problems = reset_problems(text) + problems
-        elif first_threads is None:
+        elif not replay and first_threads is None:
             first_threads = rtl_threads
             first_label = label
-        else:
+        elif not replay:
             problems += compare_logs(first_threads, rtl_threads, f"[{first_label}]", "this run")
         if config.get("check"):
             problems += kernel_check(rtl_log, image)
@@ -508,6 +596,63 @@ def measure_reserved(items):
     return str(worst), how, worst <= RESV_TARGET
 
 
+IRQ_RISE_RE = re.compile(r"(\d+) irq L(\d+)$")
+ENTRY_RE = re.compile(r"(\d+) T(\d+) [0-9a-f]{8} X ([0-9a-f]{4}) -> ([0-9a-f]{8})")
+
+
+# cycles from the rise of a line of the reserved thread to the issue of the first handler
+# packet, which is its trace record less the six stages
+def irq_latencies(item, config):
+    resv = int(config.get("resv", "-1"), 0)
+    lines = {int(field.split(":")[0]) for field in config.get("irq", "").split(",") if field
+             and int(field.split(":")[1]) == resv}
+    rises = {}
+    entry = None
+    latencies = []
+    lost = 0
+    for row in Path(item.timed_log).read_text().splitlines():
+        match = IRQ_RISE_RE.match(row)
+        if match:
+            if int(match.group(2)) in lines:
+                rises[int(match.group(2))] = int(match.group(1))
+            continue
+        match = ENTRY_RE.match(row)
+        if match and int(match.group(2)) == resv and 0x80 <= int(match.group(3), 16) < 0xA0:
+            line = int(match.group(3), 16) - 0x80
+            entry = (line, int(match.group(4), 16))
+            continue
+        match = TIMED_RE.match(row)
+        if match and int(match.group(2)) == resv and entry is not None:
+            line, vector = entry
+            entry = None
+            if int(match.group(3), 16) != vector or line not in rises:
+                lost += 1
+                continue
+            latencies.append(int(match.group(1)) - ISSUE_TO_RECORD - rises.pop(line))
+    return latencies, lost
+
+
+def measure_irq(items):
+    worst = 0
+    counts = []
+    for item in sorted(items, key=lambda entry: entry.run.mode):
+        config = read_config(item.image)
+        latencies, lost = irq_latencies(item, config)
+        if not latencies:
+            return None, f"no interrupt of the reserved thread in mode {item.run.mode}", False
+        worst = max(worst, max(latencies))
+        counts.append(f"mode {item.run.mode}: {len(latencies)} interrupts, worst {max(latencies)}, "
+                      f"mean {sum(latencies) / len(latencies):.1f}"
+                      + (f", {lost} entries not matched" if lost else ""))
+    if len(counts) != 2:
+        return None, "a run of each mode is needed", False
+    how = (f"{IRQ_CASE}, cycles from the rise of irq_i to the issue of the first handler packet of "
+           f"reserved thread 0, taken as its trace record less {ISSUE_TO_RECORD} cycles, lines "
+           f"raised at random times, 10% data and fetch retries on every thread and 50% on the "
+           f"vector line; " + "; ".join(counts))
+    return str(worst), how, worst <= IRQ_TARGET
+
+
 def measure(finished):
     rows = []
     lines = []
@@ -520,6 +665,7 @@ def measure(finished):
          if pick(MAC_CASE, [MAC_RUN]) else (None, f"no passing {MAC_CASE} run", False)),
         ("dynamic_speedup", lambda: measure_dynamic(pick(DYN_CASE, DYN_RUNS))),
         ("reservation_interval", lambda: measure_reserved(pick(RESV_CASE, RESV_RUNS))),
+        ("irq_latency", lambda: measure_irq(pick(IRQ_CASE, IRQ_RUNS))),
     ]
     for name, plan in plans:
         value, how, passed = plan()
@@ -579,14 +725,20 @@ def case_runs(name, quick, measure_only):
             runs += DYN_RUNS
         if name == RESV_CASE:
             runs += RESV_RUNS
+        if name == IRQ_CASE:
+            runs += IRQ_RUNS
         return runs
     if quick:
         return list(QUICK_RUNS)
     runs = list(FULL_RUNS)
     if any(name.startswith(prefix) for prefix in RESET_CASES):
         runs += RESET_RUNS
+    if any(name.startswith(prefix) for prefix in CONTROL_CASES):
+        runs += CONTROL_RUNS
     if name == RESV_CASE:
         runs += RESV_RUNS
+    if name == IRQ_CASE:
+        runs += IRQ_RUNS
     return runs
 
 

@@ -1,51 +1,61 @@
 #!/usr/bin/env python3
 
 import argparse
+import concurrent.futures
 import os
+import re
 import subprocess
 import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
-UNITS = ["decode", "sched", "regfile", "du", "xu", "flow"]
+UNITS = ["decode", "sched", "regfile", "du", "xu", "flow", "ctl", "irq"]
+
+# a testbench ends each run with a line starting "TB PASS" or "TB FAIL"
+VERDICT = re.compile(r"^(?:TB )?(PASS|FAIL)\b")
+
+
+def run_unit(unit, build):
+    folder = os.path.join(ROOT, "dv", "unit", unit)
+    unit_build = os.path.join(build, unit)
+    log = os.path.join(build, f"{unit}.log")
+    if not os.path.isfile(os.path.join(folder, "Makefile")):
+        return False, f"FAIL unit {unit}: no testbench Makefile"
+    os.makedirs(unit_build, exist_ok=True)
+    start = time.time()
+    with open(log, "w") as handle:
+        proc = subprocess.run(["make", "-C", folder, "run", f"BUILD={unit_build}"],
+                              stdout=handle, stderr=subprocess.STDOUT)
+    with open(log) as handle:
+        verdicts = [match.group(1) for match in map(VERDICT.match, handle) if match]
+    runs_passed = verdicts.count("PASS")
+    runs_failed = verdicts.count("FAIL")
+    ok = proc.returncode == 0 and runs_passed > 0 and runs_failed == 0
+    elapsed = time.time() - start
+    if ok:
+        return True, f"PASS unit {unit}: {runs_passed} runs ({elapsed:.0f} s)"
+    return False, (f"FAIL unit {unit}: exit {proc.returncode}, {runs_passed} runs passed, "
+                   f"{runs_failed} failed ({elapsed:.0f} s), see {log}")
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "unit"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
 
+    units = args.units or UNITS
     passed = 0
     failed = 0
-    for unit in args.units or UNITS:
-        folder = os.path.join(ROOT, "dv", "unit", unit)
-        unit_build = os.path.join(build, unit)
-        log = os.path.join(build, f"{unit}.log")
-        if not os.path.isfile(os.path.join(folder, "Makefile")):
-            print(f"FAIL unit {unit}: no testbench Makefile")
-            failed += 1
-            continue
-        start = time.time()
-        with open(log, "w") as handle:
-            proc = subprocess.run(["make", "-C", folder, "run", f"BUILD={unit_build}"],
-                                  stdout=handle, stderr=subprocess.STDOUT)
-        with open(log) as handle:
-            verdicts = [line.strip() for line in handle if line.startswith("TB ")]
-        runs_passed = sum(line.startswith("TB PASS") for line in verdicts)
-        runs_failed = sum(not line.startswith("TB PASS") for line in verdicts)
-        ok = proc.returncode == 0 and runs_passed > 0 and runs_failed == 0
-        elapsed = time.time() - start
-        if ok:
-            print(f"PASS unit {unit}: {runs_passed} runs ({elapsed:.0f} s)")
-            passed += 1
-        else:
-            print(f"FAIL unit {unit}: exit {proc.returncode}, {runs_passed} runs passed, "
-                  f"{runs_failed} failed ({elapsed:.0f} s), see {log}")
-            failed += 1
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for ok, line in pool.map(lambda unit: run_unit(unit, build), units):
+            print(line, flush=True)
+            passed += ok
+            failed += not ok
 
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1

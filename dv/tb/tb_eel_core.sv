@@ -19,6 +19,12 @@ module tb_eel_core
   localparam logic [AxiAddrW-1:0] ThreadCtrl = 12'h000;
   localparam logic [AxiAddrW-1:0] ThreadState = 12'h004;
   localparam logic [AxiAddrW-1:0] ThreadPc = 12'h008;
+  localparam logic [AxiAddrW-1:0] ThreadGpr = 12'h080;
+  localparam logic [AxiAddrW-1:0] ThreadCr = 12'h100;
+  localparam logic [AxiAddrW-1:0] RegIrqEnable = 12'h100;
+  localparam logic [AxiAddrW-1:0] RegIrqRaw = 12'h104;
+  localparam logic [AxiAddrW-1:0] RegIrqPending = 12'h108;
+  localparam logic [AxiAddrW-1:0] RegIrqCfg = 12'h180;
 
   localparam logic [AxiAddrW-1:0] RegUnmapped = 12'h030;
 
@@ -26,6 +32,9 @@ module tb_eel_core
   localparam logic [1:0] RespSlvErr = 2'd2;
   localparam logic [1:0] RespDecErr = 2'd3;
   localparam logic [31:0] CtrlStart = 32'h1;
+  localparam logic [31:0] CtrlHalt = 32'h2;
+  localparam logic [31:0] CtrlStep = 32'h8;
+  localparam int unsigned StateHaltPending = 4;
   localparam logic [31:0] SchedResvEn = 32'h2;
 
   // cycles left for the trace of the last packets after every thread waits
@@ -33,6 +42,15 @@ module tb_eel_core
 
   // cycles to wait after +reset_at for traffic to line up
   localparam int unsigned ResetWindow = 4000;
+
+  // a thread is halted only while it has this many ISS records left, so that its wait
+  // cannot be in flight
+  localparam int unsigned HaltMargin = 16;
+
+  // cycles a thread may take to reach HALTED, or the expected entries to appear
+  localparam int unsigned SettleCycles = 3000;
+
+  localparam int unsigned RouteRounds = 6;
 
   logic                         clk;
   logic                         rst_n;
@@ -80,6 +98,14 @@ module tb_eel_core
   int unsigned                  inject_threads = 32'hf;
   longint                       reset_at = 0;
   bit                           stale_rsp = 0;
+  string                        control_test = "";
+  int unsigned                  vec_retry = 0;
+  logic        [          31:0] vector_addr = '1;
+  int                           step_thread = -1;
+  int unsigned                  step_count = 0;
+  int                           debug_thread = -1;
+  string                        debug_writes = "";
+  int unsigned                  iss_records    [MaxThreads];
   logic        [          31:0] sched_value;
 
   bit                           start_thread   [MaxThreads];
@@ -102,7 +128,14 @@ module tb_eel_core
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  assign irq = '0;
+  tb_irq_gen u_irq (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .cycle_i    (cycle),
+      .run_start_i(run_start),
+      .trace_i    (trace),
+      .irq_o      (irq)
+  );
 
   eel_core #(
       .NUM_THREADS(NUM_THREADS),
@@ -244,7 +277,34 @@ module tb_eel_core
     end
   end
 
+  // line rises in the timed log, for the latency measurement
+  logic [NumIrq-1:0] irq_prev_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_prev_q <= '0;
+    end else begin
+      for (int line = 0; line < NumIrq; line++) begin
+        if (irq[line] && !irq_prev_q[line]) u_trace.note($sformatf("irq L%0d", line));
+      end
+      irq_prev_q <= irq;
+    end
+  end
+
   // image files
+
+  function automatic string trim(string text);
+    int last = text.len() - 1;
+    while (last >= 0 && (text[last] == "\n" || text[last] == "\r" || text[last] == " ")) last--;
+    return text.substr(0, last);
+  endfunction
+
+  function automatic logic [31:0] number(string text);
+    if (text.len() > 2 && text.substr(0, 1) == "0x") begin
+      return 32'(text.substr(2, text.len() - 1).atohex());
+    end
+    return 32'(text.atoi());
+  endfunction
 
   task automatic read_config(string path);
     int fd;
@@ -271,6 +331,13 @@ module tb_eel_core
       value = line.substr(split + 1, line.len() - 1);
       if (key == "max_cycles" && max_cycles == 0) max_cycles = longint'(value.atoi());
       if (key == "resv" && resv < 0) resv = value.atoi();
+      value = trim(value);
+      if (key == "irq") u_irq.parse(value);
+      if (key == "vector") vector_addr = number(value);
+      if (key == "ctl" && control_test == "") control_test = value;
+      if (key == "step") void'($sscanf(value, "%d:%d", step_thread, step_count));
+      if (key == "debug") debug_thread = value.atoi();
+      if (key == "debug_write") debug_writes = value;
     end
     $fclose(fd);
   endtask
@@ -310,7 +377,6 @@ module tb_eel_core
 
   task automatic run_threads();
     logic [31:0] value;
-    bit all_waiting;
     bit any_started = 0;
 
     if (stale_rsp) u_axi.no_delay = 1;
@@ -323,10 +389,25 @@ module tb_eel_core
       tb_error($sformatf("SCHED reads %08h after writing %08h", value, sched_value));
     end
 
+    // programs may write SCHED themselves, so this is checked before they run
+    u_axi.write(RegSched, sched_value ^ 32'h1, RespSlvErr, 4'h3);
+    u_axi.read(RegSched, value, RespOkay);
+    if (value !== sched_value) begin
+      tb_error($sformatf("SCHED reads %08h after a partial-strobe write", value));
+    end
+
+    if (control_test == "route") begin
+      route_round(1);
+    end else begin
+      configure_irq();
+    end
+    if (reset_hit) return;
+
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (!start_thread[t] || reset_hit) continue;
       any_started = 1;
       u_axi.write(thread_reg(tid_t'(t), ThreadPc), start_pc[t], RespOkay);
+      if (t == step_thread) step_packets(tid_t'(t), step_count);
       u_axi.write(thread_reg(tid_t'(t), ThreadCtrl), CtrlStart, RespOkay);
     end
     if (!any_started) tb_error("no thread to start");
@@ -334,8 +415,31 @@ module tb_eel_core
 
     check_axi_errors();
 
+    case (control_test)
+      "": ;
+      "halt": halt_and_restart();
+      "sched": change_sched();
+      "route": begin
+        check_route();
+        for (int round = 1; round < RouteRounds && error_count == 0; round++) begin
+          wait_all_waiting();
+          route_round(0);
+          check_route();
+        end
+      end
+      default: tb_error($sformatf("unknown control test '%s'", control_test));
+    endcase
+    if (debug_thread >= 0) debug_access(tid_t'(debug_thread));
+
+    wait_all_waiting();
+  endtask
+
+  task automatic wait_all_waiting();
+    logic [31:0] value;
+    bit all_waiting;
     do begin
       all_waiting = 1;
+      if (cycle - run_start <= u_irq.last_end()) all_waiting = 0;
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (!start_thread[t] || reset_hit) continue;
         u_axi.read(thread_reg(tid_t'(t), ThreadState), value, RespOkay);
@@ -343,6 +447,32 @@ module tb_eel_core
       end
     end while (!all_waiting && !reset_hit && error_count == 0);
   endtask
+
+  // polls STATE until the thread is in the given state
+  task automatic wait_state(tid_t tid, thread_state_e state, output logic [31:0] value);
+    longint limit = cycle + longint'(SettleCycles);
+    do begin
+      u_axi.read(thread_reg(tid, ThreadState), value, RespOkay);
+    end while (value[1:0] != state && cycle < limit && !reset_hit && error_count == 0);
+    if (value[1:0] != state && !reset_hit) begin
+      tb_error($sformatf("T%0d STATE reads %08h, not %s after %0d cycles", tid, value, state.name(),
+                         SettleCycles));
+    end
+  endtask
+
+  // interrupt lines of the irq= key
+
+  task automatic configure_irq();
+    logic [31:0] enable = '0;
+    for (int k = 0; k < u_irq.items; k++) begin
+      u_axi.write(RegIrqCfg + AxiAddrW'(4 * u_irq.item_line[k]),
+                  32'(u_irq.item_thread[k] | (u_irq.item_prio[k] << 4)), RespOkay);
+      enable[u_irq.item_line[k]] = 1'b1;
+    end
+    if (u_irq.items > 0) u_axi.write(RegIrqEnable, enable, RespOkay);
+  endtask
+
+  `include "tb_ctl_tests.svh"
 
   // the first AXI transfer is driven in the first cycle after the release
   task automatic release_reset();
@@ -385,18 +515,41 @@ module tb_eel_core
   end
 
   // error responses, sent while the started threads run
+  typedef struct {
+    logic [AxiAddrW-1:0] addr;
+    bit                  write;
+    logic [1:0]          resp;
+  } probe_t;
+
   task automatic check_axi_errors();
     logic [31:0] value;
-    u_axi.read(RegUnmapped, value, RespDecErr);
-    u_axi.read(ThreadBase + ThreadStride * AxiAddrW'(NUM_THREADS) + ThreadState, value, RespDecErr);
-    u_axi.write(RegSched, sched_value ^ 32'h1, RespSlvErr, 4'h3);
-    u_axi.read(RegSched, value, RespOkay);
-    if (value !== sched_value)
-      tb_error($sformatf("SCHED reads %08h after a partial-strobe write", value));
+    probe_t probes[$];
+    int tid = -1;
+
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if (!start_thread[t]) continue;
-      u_axi.write(thread_reg(tid_t'(t), ThreadPc), 32'h0, RespSlvErr);
-      break;
+      if (start_thread[t] && t != step_thread && tid < 0) tid = t;
+    end
+    probes.push_back('{RegUnmapped, 0, RespDecErr});
+    probes.push_back('{ThreadBase + ThreadStride * AxiAddrW'(NUM_THREADS) + ThreadState, 0,
+                       RespDecErr});
+    probes.push_back('{12'h10c, 0, RespDecErr});
+    probes.push_back('{12'h200, 1, RespDecErr});
+    probes.push_back('{12'h3fc, 0, RespDecErr});
+    probes.push_back('{ThreadBase + 12'h00c, 0, RespDecErr});
+    probes.push_back('{ThreadBase + 12'h040, 1, RespDecErr});
+    if (tid >= 0) begin
+      probes.push_back('{thread_reg(tid_t'(tid), ThreadPc), 1, RespSlvErr});
+      probes.push_back('{thread_reg(tid_t'(tid), ThreadGpr + 12'h4), 0, RespSlvErr});
+      probes.push_back('{thread_reg(tid_t'(tid), ThreadGpr + 12'h8), 1, RespSlvErr});
+      probes.push_back('{thread_reg(tid_t'(tid), ThreadCr + 12'h14), 0, RespSlvErr});
+      probes.push_back('{thread_reg(tid_t'(tid), ThreadCr + 12'h14), 1, RespSlvErr});
+    end
+
+    // a reset in mid-traffic may fall between two probes
+    foreach (probes[i]) begin
+      if (reset_hit) return;
+      if (probes[i].write) u_axi.write(probes[i].addr, 32'h5a5a_0000 | 32'(i), probes[i].resp);
+      else u_axi.read(probes[i].addr, value, probes[i].resp);
     end
   endtask
 
@@ -425,8 +578,9 @@ module tb_eel_core
     $display("TB INFO dmem random_retries=%0d errors=%0d merged_reads=%0d wakes=%0d",
              u_dmem.stat_random_retries, u_dmem.stat_errors, u_dmem.stat_merged_reads,
              u_dmem.stat_wakes);
-    $display("TB INFO imem requests=%0d retries=%0d errors=%0d", u_imem.stat_requests,
-             u_imem.stat_retries, u_imem.stat_errors);
+    $display("TB INFO imem requests=%0d retries=%0d errors=%0d vector_retries=%0d",
+             u_imem.stat_requests, u_imem.stat_retries, u_imem.stat_errors,
+             u_imem.stat_line_retries);
     text = "TB INFO trace records";
     for (int t = 0; t < NUM_THREADS; t++)
       text = {text, $sformatf(" T%0d=%0d", t, u_trace.records[t])};
@@ -434,6 +588,7 @@ module tb_eel_core
   endtask
 
   initial begin
+    string text;
     rst_n = 1'b0;
     cycle = 0;
     run_start = 0;
@@ -453,6 +608,15 @@ module tb_eel_core
     void'($value$plusargs("inject_threads=%h", inject_threads));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("stale_rsp=%d", stale_rsp));
+    void'($value$plusargs("ctl=%s", control_test));
+    void'($value$plusargs("irq_jitter=%d", u_irq.jitter));
+    void'($value$plusargs("vec_retry=%d", vec_retry));
+    if ($value$plusargs("iss_records=%s", text)) begin
+      void'($sscanf(text, "%d,%d,%d,%d", iss_records[0], iss_records[1], iss_records[2],
+                    iss_records[3]));
+    end else if (control_test == "halt") begin
+      tb_error("+ctl=halt needs +iss_records=");
+    end
     void'($urandom(seed));
 
     if (mode > 1) tb_error($sformatf("+mode=%0d is not 0 or 1", mode));
@@ -471,7 +635,10 @@ module tb_eel_core
     sched_value = 32'(mode);
     if (resv >= 0) sched_value = sched_value | SchedResvEn | (32'(resv) << 2);
 
+    u_irq.check_jitter();
     u_imem.retry_pct = iretry;
+    u_imem.line_addr = {vector_addr[31:4], 4'h0};
+    u_imem.line_pct = vec_retry;
     u_imem.inject_mask = MaxThreads'(inject_threads);
     u_dmem.retry_pct = dretry;
     u_dmem.spurious_pct = spurious;
@@ -480,6 +647,8 @@ module tb_eel_core
              image_dir, mode, seed, dretry, iretry, spurious, max_cycles);
     $display("TB INFO sched=%08h inject_threads=%0h reset_at=%0d stale_rsp=%0d", sched_value,
              inject_threads, reset_at, stale_rsp);
+    $display("TB INFO ctl=%s irq_items=%0d irq_jitter=%0d vec_retry=%0d vector=%08h", control_test,
+             u_irq.items, u_irq.jitter, vec_retry, vector_addr);
 
     if (error_count == 0) begin
       repeat (pick(2, 20)) @(posedge clk);

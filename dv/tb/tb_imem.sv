@@ -15,9 +15,14 @@ module tb_imem
   int unsigned retry_pct = 0;
   logic [MaxThreads-1:0] inject_mask = '1;
 
+  // one line that gets its own retry rate, for every thread
+  logic [31:0] line_addr = '1;
+  int unsigned line_pct = 0;
+
   int unsigned stat_requests;
   int unsigned stat_retries;
   int unsigned stat_errors;
+  int unsigned stat_line_retries;
 
   imem_rsp_t stage_q;
 
@@ -34,6 +39,10 @@ module tb_imem
     if (req.addr >= ImemBytes) begin
       rsp.code = RSP_ERROR;
       stat_errors++;
+    end else if (req.addr == line_addr && chance(line_pct)) begin
+      rsp.code = RSP_RETRY;
+      stat_retries++;
+      stat_line_retries++;
     end else if (inject_mask[req.tid] && chance(retry_pct)) begin
       rsp.code = RSP_RETRY;
       stat_retries++;
@@ -53,6 +62,7 @@ module tb_imem
       stat_requests = 0;
       stat_retries  = 0;
       stat_errors   = 0;
+      stat_line_retries = 0;
     end else begin
       stage_q <= req_i.valid ? serve(req_i) : '0;
       rsp_o   <= stage_q;

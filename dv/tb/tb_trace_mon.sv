@@ -13,6 +13,7 @@ module tb_trace_mon
   int fd = 0;
   int timed_fd = 0;
   int unsigned records[MaxThreads];
+  logic [31:0] last_next_pc[MaxThreads];
 
   function automatic void open(string path);
     fd = $fopen(path, "w");
@@ -146,6 +147,7 @@ module tb_trace_mon
       end else begin
         automatic string line = format_record(trace_i);
         records[trace_i.tid]++;
+        last_next_pc[trace_i.tid] = trace_i.next_pc;
         if (fd != 0) $fdisplay(fd, "%s", line);
         if (timed_fd != 0) $fdisplay(timed_fd, "%0d %s", cycle_i, line);
       end

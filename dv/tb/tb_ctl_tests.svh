@@ -1,0 +1,239 @@
+// halt every started thread a few times in mid-run and start it again
+
+task automatic halt_and_restart();
+  logic [31:0] value;
+  int unsigned records;
+  longint limit;
+  for (int round = 0; round < 3; round++) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!start_thread[t] || error_count > 0) continue;
+      repeat (pick(5, 60)) @(posedge clk);
+      if (u_trace.records[t] + HaltMargin > iss_records[t]) continue;
+      u_axi.read(thread_reg(tid_t'(t), ThreadState), value, RespOkay);
+      if (value[1:0] == TS_WAITING || value[1:0] == TS_HALTED) continue;
+      u_axi.write(thread_reg(tid_t'(t), ThreadCtrl), CtrlHalt, RespOkay);
+
+      // a wait packet already in the pipeline may win the race with the halt
+      limit = cycle + longint'(SettleCycles);
+      do begin
+        u_axi.read(thread_reg(tid_t'(t), ThreadState), value, RespOkay);
+      end while (value[1:0] != TS_HALTED && value[1:0] != TS_WAITING && cycle < limit &&
+                 error_count == 0);
+      if (value[1:0] == TS_WAITING) begin
+        $display("TB INFO T%0d reached its wait before the halt", t);
+        continue;
+      end
+      if (value[1:0] != TS_HALTED) begin
+        tb_error($sformatf("T%0d STATE reads %08h %0d cycles after the halt", t, value,
+                           SettleCycles));
+      end
+      repeat (pick(2, 30)) @(posedge clk);
+      records = u_trace.records[t];
+      check_pc(tid_t'(t));
+      repeat (pick(2, 30)) @(posedge clk);
+      if (u_trace.records[t] != records) tb_error($sformatf("T%0d commits while HALTED", t));
+      u_axi.read(thread_reg(tid_t'(t), ThreadState), value, RespOkay);
+      if (value[1:0] != TS_HALTED || value[StateHaltPending]) begin
+        tb_error($sformatf("T%0d STATE reads %08h while it stays halted", t, value));
+      end
+      u_axi.write(thread_reg(tid_t'(t), ThreadCtrl), CtrlStart, RespOkay);
+      $display("TB INFO halted T%0d after %0d records", t, records);
+    end
+  end
+endtask
+
+// PC of a halted thread is the next address of its last record
+task automatic check_pc(tid_t tid);
+  logic [31:0] value;
+  logic [31:0] expected;
+  expected = u_trace.records[tid] == 0 ? start_pc[tid] : u_trace.last_next_pc[tid];
+  u_axi.read(thread_reg(tid, ThreadPc), value, RespOkay);
+  if (value !== expected) begin
+    tb_error($sformatf("T%0d PC reads %08h while HALTED, the trace gives %08h", tid, value,
+                       expected));
+  end
+endtask
+
+// mode and reservation changes while the threads run
+
+task automatic change_sched();
+  logic [31:0] value;
+  logic [31:0] values[3];
+  int unsigned tid;
+  do tid = pick(0, NUM_THREADS - 1); while (!start_thread[tid]);
+  values[0] = sched_value ^ 32'h1;
+  values[1] = values[0] | SchedResvEn | (32'(tid) << 2);
+  values[2] = sched_value;
+  foreach (values[i]) begin
+    repeat (pick(20, 120)) @(posedge clk);
+    u_axi.write(RegSched, values[i], RespOkay);
+    u_axi.read(RegSched, value, RespOkay);
+    if (value !== values[i]) tb_error($sformatf("SCHED reads %08h after writing %08h", value,
+                                                values[i]));
+    $display("TB INFO sched=%08h at cycle=%0d", values[i], cycle - run_start);
+  end
+endtask
+
+// single step from the start address, one record per step
+
+task automatic step_packets(tid_t tid, int unsigned count);
+  logic [31:0] value;
+  int unsigned records;
+  longint limit;
+  for (int unsigned i = 0; i < count && error_count == 0; i++) begin
+    records = u_trace.records[tid];
+    u_axi.write(thread_reg(tid, ThreadCtrl), CtrlStep, RespOkay);
+    limit = cycle + longint'(SettleCycles);
+    do begin
+      u_axi.read(thread_reg(tid, ThreadState), value, RespOkay);
+    end while ((value[1:0] != TS_HALTED || u_trace.records[tid] == records) && cycle < limit &&
+               error_count == 0);
+    repeat (8) @(posedge clk);
+    if (u_trace.records[tid] != records + 1) begin
+      tb_error($sformatf("step %0d of T%0d gives %0d records, STATE %08h", i + 1, tid,
+                         u_trace.records[tid] - records, value));
+    end
+    check_pc(tid);
+  end
+  $display("TB INFO stepped T%0d %0d packets", tid, count);
+endtask
+
+// register window of a thread halted at its wait
+
+task automatic debug_access(tid_t tid);
+  logic [31:0] value;
+  int from = 0;
+  wait_state(tid, TS_WAITING, value);
+  u_axi.write(thread_reg(tid, ThreadCtrl), CtrlHalt, RespOkay);
+  wait_state(tid, TS_HALTED, value);
+  if (error_count > 0) return;
+  repeat (8) @(posedge clk);
+  u_axi.read(thread_reg(tid, ThreadPc), value, RespOkay);
+  $display("TB DEBUG T%0d records=%0d pc=%08h", tid, u_trace.records[tid], value);
+  for (int n = 0; n < 32; n++) begin
+    u_axi.read(thread_reg(tid, ThreadGpr + AxiAddrW'(4 * n)), value, RespOkay);
+    $display("TB DEBUG T%0d r%0d=%08h", tid, n, value);
+  end
+  for (int n = 0; n <= int'(CR_TID); n++) begin
+    if (n == int'(CR_PC)) continue;
+    u_axi.read(thread_reg(tid, ThreadCr + AxiAddrW'(4 * n)), value, RespOkay);
+    $display("TB DEBUG T%0d c%0d=%08h", tid, n, value);
+  end
+
+  // writes, each read back
+  for (int i = 0; i <= debug_writes.len(); i++) begin
+    string item;
+    int n;
+    logic [AxiAddrW-1:0] offset;
+    logic [31:0] data;
+    logic [31:0] seen;
+    if (i < debug_writes.len() && debug_writes[i] != ",") continue;
+    item = debug_writes.substr(from, i - 1);
+    from = i + 1;
+    if (item.len() < 4) continue;
+    if ($sscanf(item.substr(1, item.len() - 1), "%d:%h", n, data) != 2 ||
+        (item[0] != "r" && item[0] != "c")) begin
+      tb_error($sformatf("bad debug_write item '%s'", item));
+      continue;
+    end
+    offset = (item[0] == "r" ? ThreadGpr : ThreadCr) + AxiAddrW'(4 * n);
+    u_axi.write(thread_reg(tid, offset), data, RespOkay);
+    u_axi.read(thread_reg(tid, offset), seen, RespOkay);
+    if (seen !== data) tb_error($sformatf("T%0d %s reads %08h after the write", tid, item, seen));
+  end
+  u_axi.write(thread_reg(tid, ThreadCtrl), CtrlStart, RespOkay);
+  $display("TB INFO debug T%0d restarted", tid);
+endtask
+
+// interrupt routing: random targets and priorities with ties, some lines masked
+
+logic [NumIrq-1:0] route_raised;
+logic [NumIrq-1:0] route_enabled;
+logic [       1:0] route_target  [NumIrq];
+logic [       3:0] route_prio    [NumIrq];
+int unsigned       route_base    [MaxThreads];
+
+task automatic route_round(bit threads_halted);
+  logic [31:0] value;
+  for (int line = 0; line < NumIrq; line++) begin
+    do route_target[line] = 2'(pick(0, NUM_THREADS - 1)); while (!start_thread[route_target[line]]);
+    route_prio[line] = chance(20) ? 4'(pick(0, 15)) : 4'(pick(4, 6));
+    u_axi.write(RegIrqCfg + AxiAddrW'(4 * line), {24'h0, route_prio[line], 2'b00, route_target[line]},
+                RespOkay);
+  end
+  route_raised  = {$urandom} & {$urandom | $urandom};
+  route_enabled = {$urandom | $urandom};
+  foreach (route_base[t]) route_base[t] = u_irq.entry_count[t];
+
+  if (threads_halted) begin
+    u_axi.write(RegIrqEnable, 32'h0, RespOkay);
+    u_irq.raise(route_raised);
+    repeat (3) @(posedge clk);
+    u_axi.read(RegIrqRaw, value, RespOkay);
+    if (value !== route_raised) tb_error($sformatf("IRQ_RAW reads %08h, lines %08h", value,
+                                                   route_raised));
+    u_axi.read(RegIrqPending, value, RespOkay);
+    if (value !== 32'h0) tb_error($sformatf("IRQ_PENDING reads %08h with no line enabled", value));
+    u_axi.write(RegIrqEnable, route_enabled, RespOkay);
+    repeat (3) @(posedge clk);
+    u_axi.read(RegIrqPending, value, RespOkay);
+    if (value !== (route_raised & route_enabled)) begin
+      tb_error($sformatf("IRQ_PENDING reads %08h, lines %08h enable %08h", value, route_raised,
+                         route_enabled));
+    end
+  end else begin
+    u_axi.write(RegIrqEnable, route_enabled, RespOkay);
+    u_irq.raise(route_raised);
+  end
+  u_axi.read(RegIrqEnable, value, RespOkay);
+  if (value !== route_enabled) tb_error($sformatf("IRQ_ENABLE reads %08h", value));
+  $display("TB INFO route lines=%08h enable=%08h", route_raised, route_enabled);
+endtask
+
+// each thread takes its pending lines by falling priority, ties to the lower line
+task automatic check_route();
+  logic [31:0] value;
+  int unsigned expected[MaxThreads][$];
+  longint limit = cycle + longint'(SettleCycles);
+  bit done;
+
+  for (int priority_level = 15; priority_level >= 0; priority_level--) begin
+    for (int line = 0; line < NumIrq; line++) begin
+      if (route_raised[line] && route_enabled[line] && route_prio[line] == 4'(priority_level))
+        expected[route_target[line]].push_back(line);
+    end
+  end
+  do begin
+    @(posedge clk);
+    done = 1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (u_irq.entry_count[t] < route_base[t] + expected[t].size()) done = 0;
+    end
+  end while (!done && cycle < limit);
+
+  for (int t = 0; t < NUM_THREADS; t++) begin
+    int unsigned seen = u_irq.entry_count[t] - route_base[t];
+    if (seen != expected[t].size()) begin
+      tb_error($sformatf("route: T%0d took %0d entries, expected %0d", t, seen, expected[t].size()));
+      continue;
+    end
+    foreach (expected[t][i]) begin
+      if (u_irq.entry_line[t][route_base[t] + i] != expected[t][i]) begin
+        tb_error($sformatf("route: entry %0d of T%0d is line %0d, expected line %0d", i + 1, t,
+                           u_irq.entry_line[t][route_base[t] + i], expected[t][i]));
+        break;
+      end
+    end
+  end
+
+  // masked lines stay raw and are never taken
+  u_axi.read(RegIrqRaw, value, RespOkay);
+  if (value !== (route_raised & ~route_enabled)) begin
+    tb_error($sformatf("IRQ_RAW reads %08h after the entries, masked lines %08h", value,
+                       route_raised & ~route_enabled));
+  end
+  u_axi.read(RegIrqPending, value, RespOkay);
+  if (value !== 32'h0) tb_error($sformatf("IRQ_PENDING reads %08h after the entries", value));
+  u_irq.drop('1);
+  repeat (4) @(posedge clk);
+endtask
