@@ -24,7 +24,7 @@ case yet.
      - high
      - Two reads of one cycle in one row of a bank are served from one row
        read. The FIR packet shape uses one doubleword load per MAC packet.
-     - Not yet covered
+     - ``measure_mac_utilization`` on ``k_fir`` (fails on any bank-conflict retry), ``c_bank_row_clash``
    * - 2
      - A store on D0 is performed while the D1 load of the same packet is
        retried by L2. An interrupt abandons the packet, another thread sees the
@@ -32,7 +32,7 @@ case yet.
      - high
      - The memory decides both ports together and performs a write only when
        neither request is retried or answered ERROR.
-     - Not yet covered
+     - ``c_store_beside_miss``, ``i_store_park`` (interrupt while parked)
    * - 3
      - A load and a store to one word in one packet. If the store is served
        first, the replayed load sees the new value and the log depends on
@@ -40,7 +40,7 @@ case yet.
      - high
      - A read and a write meeting on one bank serve the read and retry the
        write. Two writes of one cycle are performed port 0 first.
-     - Not yet covered
+     - ``c_load_store_word`` and ``same_word`` in both modes with injected retries
    * - 4
      - The core is reset between the two passes of a memop and the bank stays
        locked. A memop packet with a trap sends its lock-read and never
@@ -48,7 +48,7 @@ case yet.
      - high
      - The memory shares the core's reset and drops locks and retried accesses.
        A packet with a fault known in E1 sends no request.
-     - Not yet covered
+     - ``c_memop_trap``, and the ``c_memop_shared`` runs with ``+reset_on_lock``
    * - 5
      - The reserved thread's line rises between the passes of its memop, and
        the handler issues in cycle 13 or 14.
@@ -56,14 +56,14 @@ case yet.
      - A memop's first pass issues only in the thread's own turn, and its
        write pass exactly four cycles later. The write pass never parks or
        faults, so it does not delay the handler.
-     - Not yet covered
+     - ``measure_irq_latency`` on ``i_irq_latency`` (the reserved thread runs memops)
    * - 6
      - The reserved thread's load is retried during the drain before its
        handler, and the refetch of the packet and of the vector adds cycles.
      - high
      - eel_fetch keeps the reserved thread's first vector packet decoded in a
        one-entry buffer.
-     - Not yet covered
+     - ``measure_irq_latency`` with fetch retries on the vector line and data retries on the reserved thread
    * - 7
      - In dynamic mode the reserved thread borrows a turn, is not ready at its
        own turn, and its issue interval reaches 7 or 8. A loop setup from a
@@ -72,40 +72,40 @@ case yet.
      - The reserved thread issues only in its own turns. Loop counts from
        registers reach fetch from E2, and only the loop-end packet waits.
        USR and HIST are scoreboard resources.
-     - Not yet covered
+     - ``sched_resv`` proof, ``measure_reservation_interval`` on ``m_resv`` in both modes
    * - 8
      - Two threads increment one word with memops, and the woken thread's
        replay always meets the bank locked again.
      - medium
      - New memop first passes are held while another thread is woken and has
        not re-issued. The reserved thread is exempt.
-     - Not yet covered
+     - ``c_memop_shared``, ``c_memop_back_to_back``, ``c_memop_all_threads`` with the cycle watchdog, the protocol model
    * - 9
      - A wake arriving between a replay's request and its RETRY answer was
        ignored, and the thread hung.
      - medium
      - A thread records its wake from the cycle its requests leave in E2.
-     - Not yet covered
+     - Wakes sent early, late and spuriously in every injected run, ``c_load_burst``, both Murphi models
    * - 10
      - Single step of a packet whose two ports meet on one bank halted the
        thread after the park, so every step repeated the first pass.
      - medium
      - A stepped packet that parks waits for its wake and replays, and the
        step ends at commit or exception.
-     - Not yet covered
+     - ``a_step``
    * - 11
      - A one-packet hardware loop in four threads redirects fetch on every
        back edge and needs more lines than the port delivers.
      - medium
      - eel_fetch predicts the back edge at decode and serves a loop-0 body of
        up to two lines from its queue.
-     - Not yet covered
+     - ``c_loop_lines``, ``loop_threads``, the fetch unit tests ``loop``, ``turns`` and ``longloop`` (line requests counted)
    * - 12
      - A layout of the whole core is too large for the flow on these machines.
      - medium
      - make pnr runs unit by unit from one config and SDC, with eel_regfile at
        reduced size.
-     - Not yet covered
+     - ``make synth`` (cells per unit); ``make pnr`` is not built yet
    * - 13
      - Dynamic mode: a load writes R1 (usable at distance 4), a younger
        packet writes R1 only under a false predicate (distance 2). A
@@ -116,7 +116,7 @@ case yet.
        older in-flight packet of its thread, and a conditional write counts,
        so the load still holds the reader. The bypass takes the youngest write
        whose condition held.
-     - Not yet covered
+     - ``c_cond_write_hazard`` in both modes, ``sched_scoreboard`` proof
    * - 14
      - One port answers ERROR and the other RETRY. The packet parks, replays
        and gets the same answers for ever, never reaching its data-abort
@@ -124,18 +124,18 @@ case yet.
      - high
      - ERROR on either port beats RETRY on the other. The packet raises the
        data ERROR exception and clears its replay entries.
-     - Not yet covered
+     - ``c_error_beats_retry``, ``flow_commit`` proof, the replay model
    * - 15
      - A load answered OK keeps its data in the replay entry, the replay of the
        other load faults, and the handler's first load receives the kept data.
      - high
      - The replay entries of a thread are also cleared when its packet takes
        an exception.
-     - Not yet covered
+     - ``c_fault_entry_clear``, the replay model
    * - 16
      - A younger packet's request restarts the thread's wake record and drops
        an early wake for the older packet, which then parks for ever.
      - high
      - The wake is recorded per in-flight packet from its E2, and a younger
        request never clears an older packet's record.
-     - Not yet covered
+     - ``c_load_burst``, ``c_replay_next_load``, the replay model

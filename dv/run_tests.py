@@ -84,6 +84,14 @@ RESET_RUNS = [
 ]
 RESET_CASES = ("rand_", "store_l2")
 
+# reset between the two passes of a memop, after its lock-read was answered OK
+LOCK_RESET_CASE = "c_memop_shared"
+LOCK_RESET_EXTRA = ("+reset_on_lock=1",)
+LOCK_RESET_RUNS = [
+    Run(0, 61, 5, 5, 0, reset_at=20, extra=LOCK_RESET_EXTRA),
+    Run(1, 62, 5, 5, 0, reset_at=60, extra=LOCK_RESET_EXTRA),
+]
+
 # measurement runs, where the reserved thread of m_resv gets no injected retry
 MAC_CASE = "k_fir"
 MAC_RUN = Run(0, 1)
@@ -303,6 +311,32 @@ def check_words(image, log_text, words):
     return problems
 
 
+ABANDON_RE = re.compile(r"\d+ (?:retry|error) T(\d+) |\d+ T(\d+) ([0-9a-f]{8}) ([CX]) (\S+)")
+
+
+# an interrupt entry at one of the packets while it is parked, seen as a retry of its thread
+# since the thread's last record
+def abandon_problems(timed_log, packets):
+    parked = set()
+    entries = 0
+    text = timed_log.read_text() if timed_log.exists() else ""
+    for row in text.splitlines():
+        match = ABANDON_RE.match(row)
+        if not match:
+            continue
+        if match.group(1) is not None:
+            parked.add(int(match.group(1)))
+            continue
+        tid = int(match.group(2))
+        if (tid in parked and match.group(4) == "X" and match.group(5).startswith("008")
+                and int(match.group(3), 16) in packets):
+            entries += 1
+        parked.discard(tid)
+    if entries == 0:
+        return ["no interrupt entry abandoned a parked packet of expect_abandon"]
+    return []
+
+
 def kernel_check(log, image):
     code, text = run([sys.executable, str(KERNEL_CHECK), str(log), str(image)])
     if code == 0:
@@ -316,10 +350,12 @@ def last_line(text):
     return rows[-1] if rows else ""
 
 
-def reset_problems(text):
+def reset_problems(text, on_lock=False):
     rows = [row for row in text.splitlines() if row.startswith("TB INFO reset at")]
     if not rows:
         return ["no reset was applied"]
+    if on_lock and "TB INFO first access after reset" not in text:
+        return ["no access to the locked bank after the reset"]
     fields = dict(item.split("=") for item in rows[0].split()[4:])
     missing = [name for name, value in fields.items() if name != "cycle" and value != "1"]
     if missing:
@@ -399,6 +435,7 @@ def run_case(case, runs, tb_bin, iss_bin):
     masked = masked_addresses(config)
     registers = masked_registers(config)
     words = expected_words(config)
+    abandoned = {parse_number(item) for item in config.get("expect_abandon", "").split(",") if item}
     modes = case_modes(config)
 
     iss_log = work / "iss.log"
@@ -448,7 +485,8 @@ def run_case(case, runs, tb_bin, iss_bin):
             problems += debug_problems(text, reference)
         problems += compare_logs(reference, rtl_threads, "iss", "rtl")
         if config_run.reset_at:
-            problems = reset_problems(text) + problems
+            on_lock = "+reset_on_lock=1" in config_run.extra
+            problems = reset_problems(text, on_lock) + problems
         elif not replay and first_threads is None:
             first_threads = rtl_threads
             first_label = label
@@ -458,6 +496,8 @@ def run_case(case, runs, tb_bin, iss_bin):
             problems += kernel_check(rtl_log, image)
         if words:
             problems += check_words(image, log_text, words)
+        if abandoned:
+            problems += abandon_problems(timed_log, abandoned)
         cycles = verdict.split("cycles=")[-1] if "cycles=" in verdict else "?"
         if problems:
             results.append((case.stem, label, False, "; ".join(problems)))
@@ -733,6 +773,8 @@ def case_runs(name, quick, measure_only):
     runs = list(FULL_RUNS)
     if any(name.startswith(prefix) for prefix in RESET_CASES):
         runs += RESET_RUNS
+    if name == LOCK_RESET_CASE:
+        runs += LOCK_RESET_RUNS
     if any(name.startswith(prefix) for prefix in CONTROL_CASES):
         runs += CONTROL_RUNS
     if name == RESV_CASE:

@@ -59,6 +59,7 @@ module tb_eel_core
   imem_rsp_t                    imem_rsp;
   imem_rsp_t                    imem_rsp_model;
   dmem_req_t   [  NumPorts-1:0] dmem_req;
+  dmem_req_t   [  NumPorts-1:0] dmem_req_model;
   dmem_rsp_t   [  NumPorts-1:0] dmem_rsp;
   dmem_rsp_t   [  NumPorts-1:0] dmem_rsp_model;
   logic        [MaxThreads-1:0] dmem_wake;
@@ -98,6 +99,7 @@ module tb_eel_core
   int unsigned                  inject_threads = 32'hf;
   longint                       reset_at = 0;
   bit                           stale_rsp = 0;
+  bit                           reset_on_lock = 0;
   string                        control_test = "";
   int unsigned                  vec_retry = 0;
   logic        [          31:0] vector_addr = '1;
@@ -119,6 +121,14 @@ module tb_eel_core
   // mid-run reset
   bit                           reset_hit = 0;
   bit                           reset_armed = 0;
+
+  // reset between the passes of a memop
+  tid_t                         lock_tid;
+  logic        [          31:0] lock_addr;
+  bit                           probe_armed = 0;
+  bit                           probe_hide = 0;
+  bit                           unlock_watch;
+  dmem_req_t                    probe_req = '0;
 
   // stale responses
   imem_rsp_t                    stale_imem;
@@ -179,7 +189,7 @@ module tb_eel_core
   tb_dmem u_dmem (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .req_i (dmem_req),
+      .req_i (dmem_req_model),
       .rsp_o (dmem_rsp_model),
       .wake_o(dmem_wake_model)
   );
@@ -253,9 +263,12 @@ module tb_eel_core
   end
 
   assign stale_now = stale_rsp && !rst_n;
-  assign imem_rsp  = stale_now ? stale_imem : imem_rsp_model;
-  assign dmem_rsp  = stale_now ? stale_dmem : dmem_rsp_model;
+  assign imem_rsp = stale_now ? stale_imem : imem_rsp_model;
+  assign dmem_rsp = stale_now ? stale_dmem : probe_hide ? '0 : dmem_rsp_model;
   assign dmem_wake = stale_now ? '1 : dmem_wake_model;
+
+  // the probe after a lock reset takes port 0 of the model, and its answer is hidden from the core
+  assign dmem_req_model = probe_req.valid ? {dmem_req[1], probe_req} : dmem_req;
 
   // data retries in the timed log
   dmem_req_t [NumPorts-1:0] req_stage1_q;
@@ -494,23 +507,129 @@ module tb_eel_core
     return awvalid || wvalid || bready || arvalid || rready;
   endfunction
 
+  // stops in the cycle after an OK answer to a lock-read, so the write pass is never sent
+  task automatic wait_lock_answer();
+    bit answered = 0;
+    int unsigned bank;
+    bit held;
+    while (reset_armed && !answered) begin
+      @(posedge clk);
+      #1;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!answered && req_stage2_q[p].valid && req_stage2_q[p].lock && dmem_rsp[p].valid &&
+            dmem_rsp[p].code == RSP_OK) begin
+          answered  = 1;
+          lock_tid  = req_stage2_q[p].tid;
+          lock_addr = req_stage2_q[p].addr;
+        end
+      end
+    end
+    if (!answered) return;
+
+    @(posedge clk);
+    #1;
+    bank = int'(lock_addr[5:3]);
+    held = u_dmem.lock_valid[bank] && u_dmem.lock_owner[bank] == lock_tid;
+    $display("TB INFO reset at cycle=%0d lock_held=%0b", cycle - run_start, held);
+    $display("TB INFO reset cuts the memop of T%0d at %08h, bank %0d", lock_tid, lock_addr, bank);
+    if (!held) tb_error($sformatf("bank %0d is not locked by T%0d at the reset", bank, lock_tid));
+    probe_armed  = 1;
+    unlock_watch = 1;
+    #1;
+  endtask
+
   initial begin
     wait (reset_armed);
     while (cycle - run_start < reset_at && reset_armed) @(posedge clk);
-    for (int unsigned i = 0; i < ResetWindow && reset_armed; i++) begin
-      if (data_in_flight() && u_dmem.fills_pending() > 0 && axi_in_flight()) break;
-      @(posedge clk);
-    end
-    if (reset_armed) begin
-      $display("TB INFO reset at cycle=%0d data_in_flight=%0b l2_waiting=%0b axi_in_flight=%0b",
-               cycle - run_start, data_in_flight(), u_dmem.fills_pending() > 0, axi_in_flight());
-      #2;
+    if (reset_on_lock) begin
+      wait_lock_answer();
+    end else begin
+      for (int unsigned i = 0; i < ResetWindow && reset_armed; i++) begin
+        if (data_in_flight() && u_dmem.fills_pending() > 0 && axi_in_flight()) break;
+        @(posedge clk);
+      end
+      if (reset_armed) begin
+        $display("TB INFO reset at cycle=%0d data_in_flight=%0b l2_waiting=%0b axi_in_flight=%0b",
+                 cycle - run_start, data_in_flight(), u_dmem.fills_pending() > 0, axi_in_flight());
+        #2;
+      end
     end
     if (reset_armed) begin
       rst_n = 1'b0;
       reset_hit = 1;
       reset_armed = 0;
       u_trace.close();
+    end
+  end
+
+  // another thread reads the cut memop's word in the first cycle after reset, when every thread
+  // is still halted
+  task automatic send_probe();
+    int unsigned saved_pct = u_dmem.retry_pct;
+    probe_armed = 0;
+    #1;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (dmem_req[p].valid) begin
+        tb_error($sformatf("data request on port %0d in the first cycle after reset", p));
+      end
+    end
+    probe_req.valid = 1'b1;
+    probe_req.we = 1'b0;
+    probe_req.size = SZ_W;
+    probe_req.lock = 1'b0;
+    probe_req.unlock = 1'b0;
+    probe_req.tid = tid_t'((int'(lock_tid) + 1) % NUM_THREADS);
+    probe_req.addr = lock_addr;
+    probe_req.wdata = '0;
+
+    // random retries are off for the probe, so that its answer shows only the lock state
+    u_dmem.retry_pct = 0;
+    @(posedge clk);
+    probe_req <= '0;
+    #1;
+    u_dmem.retry_pct = saved_pct;
+    $display("TB INFO first access after reset T%0d addr=%08h code=%s lock_retries=%0d",
+             (int'(lock_tid) + 1) % NUM_THREADS, lock_addr, u_dmem.stage_q[0].code.name(),
+             u_dmem.stat_lock_retries);
+    if (!u_dmem.stage_q[0].valid || u_dmem.stage_q[0].code != RSP_OK) begin
+      tb_error($sformatf(
+               "first access to %08h after reset answered %s, lock retries %0d",
+               lock_addr,
+               u_dmem.stage_q[0].code.name(),
+               u_dmem.stat_lock_retries
+               ));
+    end
+
+    @(posedge clk);
+    #1;
+    probe_hide = 1;
+    @(posedge clk);
+    #1;
+    probe_hide = 0;
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge rst_n);
+      if (probe_armed) send_probe();
+    end
+  end
+
+  // a write-unlock of the cut bank before any new lock-read of it is left over from before reset
+  always @(posedge clk) begin
+    if (unlock_watch && rst_n) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (dmem_req[p].valid && dmem_req[p].addr[5:3] == lock_addr[5:3]) begin
+          if (dmem_req[p].unlock) begin
+            tb_error($sformatf(
+                     "T%0d write-unlock of %08h after reset, before a new lock-read",
+                     dmem_req[p].tid,
+                     dmem_req[p].addr
+                     ));
+          end
+          if (dmem_req[p].lock) unlock_watch = 0;
+        end
+      end
     end
   end
 
@@ -608,6 +727,7 @@ module tb_eel_core
     void'($value$plusargs("inject_threads=%h", inject_threads));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("stale_rsp=%d", stale_rsp));
+    void'($value$plusargs("reset_on_lock=%d", reset_on_lock));
     void'($value$plusargs("ctl=%s", control_test));
     void'($value$plusargs("irq_jitter=%d", u_irq.jitter));
     void'($value$plusargs("vec_retry=%d", vec_retry));
@@ -645,15 +765,15 @@ module tb_eel_core
     u_dmem.inject_mask = MaxThreads'(inject_threads);
     $display("TB INFO dir=%s mode=%0d seed=%0d dretry=%0d iretry=%0d swake=%0d max_cycles=%0d",
              image_dir, mode, seed, dretry, iretry, spurious, max_cycles);
-    $display("TB INFO sched=%08h inject_threads=%0h reset_at=%0d stale_rsp=%0d", sched_value,
-             inject_threads, reset_at, stale_rsp);
+    $display("TB INFO sched=%08h inject_threads=%0h reset_at=%0d stale_rsp=%0d reset_on_lock=%0d",
+             sched_value, inject_threads, reset_at, stale_rsp, reset_on_lock);
     $display("TB INFO ctl=%s irq_items=%0d irq_jitter=%0d vec_retry=%0d vector=%08h", control_test,
              u_irq.items, u_irq.jitter, vec_retry, vector_addr);
 
     if (error_count == 0) begin
       repeat (pick(2, 20)) @(posedge clk);
       release_reset();
-      reset_armed = reset_at > 0;
+      reset_armed = reset_at > 0 || reset_on_lock;
       run_threads();
       reset_armed = 0;
     end
@@ -670,7 +790,7 @@ module tb_eel_core
       reset_hit = 0;
       release_reset();
       run_threads();
-    end else if (reset_at > 0 && error_count == 0) begin
+    end else if ((reset_at > 0 || reset_on_lock) && error_count == 0) begin
       tb_error($sformatf("the threads finished before the reset at cycle %0d", reset_at));
     end
 

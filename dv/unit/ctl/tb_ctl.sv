@@ -44,6 +44,14 @@ module tb_ctl
   logic [31:0]                   pc_wr_data;
 
   int unsigned                   errors = 0;
+
+  // performance events
+  logic                          perf_issue = 1'b0;
+  tid_t                          perf_issue_tid = '0;
+  logic                          perf_empty = 1'b0;
+  logic                          perf_park = 1'b0;
+  logic [1:0][3:0]               perf_macs = '0;
+  logic                          perf_macs_commit = 1'b0;
   int unsigned                   checks = 0;
 
   eel_ctl #(
@@ -82,12 +90,12 @@ module tb_ctl
     .pc_wr_tid_o(pc_wr_tid),
     .pc_wr_data_o(pc_wr_data),
     .pc_i(pc),
-    .perf_issue_i(1'b0),
-    .perf_issue_tid_i('0),
-    .perf_empty_i(1'b0),
-    .perf_park_i(1'b0),
-    .perf_macs_i('0),
-    .perf_macs_commit_i(1'b0)
+    .perf_issue_i(perf_issue),
+    .perf_issue_tid_i(perf_issue_tid),
+    .perf_empty_i(perf_empty),
+    .perf_park_i(perf_park),
+    .perf_macs_i(perf_macs),
+    .perf_macs_commit_i(perf_macs_commit)
   );
 
   always #5 clk = ~clk;
@@ -405,6 +413,79 @@ module tb_ctl
     end
   endtask
 
+  // counters against a model of the events driven
+  task automatic perf_counters();
+    logic [31:0] issued[MaxThreads];
+    logic [31:0] empty;
+    logic [31:0] parks;
+    logic [31:0] macs;
+
+    expect_write(12'h02C, 32'h1, RespOkay);
+    for (int t = 0; t < MaxThreads; t++) issued[t] = '0;
+    empty = '0;
+    parks = '0;
+    macs = '0;
+    for (int cycle = 0; cycle < 400; cycle++) begin
+      @(posedge clk);
+      perf_issue       <= 1'($urandom_range(0, 1));
+      perf_issue_tid   <= tid_t'($urandom_range(0, NUM_THREADS - 1));
+      perf_empty       <= 1'($urandom_range(0, 1));
+      perf_park        <= ($urandom_range(0, 7) == 0);
+      perf_macs[0]     <= 4'($urandom_range(0, 4));
+      perf_macs[1]     <= 4'($urandom_range(0, 4));
+      perf_macs_commit <= 1'($urandom_range(0, 1));
+      #1;
+      if (perf_issue) issued[perf_issue_tid]++;
+      if (perf_empty) empty++;
+      if (perf_park) parks++;
+      if (perf_macs_commit) macs += 32'(perf_macs[0]) + 32'(perf_macs[1]);
+    end
+    @(posedge clk);
+    perf_issue <= 1'b0;
+    perf_empty <= 1'b0;
+    perf_park <= 1'b0;
+    perf_macs_commit <= 1'b0;
+    repeat (2) @(posedge clk);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      expect_read(12'h010 + 12'(4 * t), issued[t], RespOkay);
+    end
+    expect_read(12'h024, empty, RespOkay);
+    expect_read(12'h028, parks, RespOkay);
+    expect_read(12'h020, macs, RespOkay);
+    checks += 3 + NUM_THREADS;
+    if (empty == 0 || parks == 0 || macs == 0) fail("performance events were not driven");
+
+    expect_write(12'h02C, 32'h1, RespOkay);
+    expect_read(12'h024, '0, RespOkay);
+    expect_read(12'h020, '0, RespOkay);
+  endtask
+
+  // pc writes of halted threads reach the core with their thread and value
+  task automatic pc_writes();
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic [31:0] value;
+      value = $urandom() & 32'hFFFF_FFFC;
+      state[t] = TS_HALTED;
+      fork
+        begin
+          expect_write(12'h400 + 12'(t * 12'h200) + 12'h008, value | 32'h3, RespOkay);
+        end
+        begin
+          int unsigned waited;
+          waited = 0;
+          do begin
+            @(posedge clk);
+            #1;
+            waited++;
+          end while (!pc_wr_valid && waited < Timeout);
+          checks++;
+          if (!pc_wr_valid || pc_wr_tid != tid_t'(t) || pc_wr_data != value)
+            fail($sformatf("pc write of thread %0d not passed on", t));
+        end
+      join
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -419,6 +500,8 @@ module tb_ctl
       routing_phase(i % 3 == 0);
     end
     debug_window();
+    perf_counters();
+    pc_writes();
 
     repeat (5) @(posedge clk);
     if (route_hits == 0) fail("no routed request was seen");

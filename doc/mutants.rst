@@ -1,0 +1,234 @@
+Mutation testing
+================
+
+The mutation table in ``dv/mutants/table.rst`` holds deliberate bugs that are
+planted one at a time in a copy of the RTL. Each row names the test that is
+expected to notice its bug. A mutant is killed when that test fails on the
+mutated copy and passes on the unmutated one. The table measures the
+testbenches, and none of its changes is ever applied to ``rtl/``.
+
+Drawing lines
+-------------
+
+``scripts/mutants.py draw`` reads every ``rtl/eel_*.sv`` except
+``eel_pkg.sv`` and ``eel_core.sv``. Blank lines, comments, declarations,
+assertions and cover statements (including the continuation lines of an
+``EEL_ASSERT`` call), instance port connections and ``for`` headers are
+skipped. Every other line is classified as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Lines
+   * - control
+     - ``if`` and ``case`` headers, numbered case items, lines with ``&&``,
+       ``||``, ``==``, ``!=`` or an ordering compare, and assignments to
+       control names (valid bits, enables, states, holds, kills, counts,
+       pointers and similar)
+   * - datapath
+     - assignments to other names whose right side holds arithmetic, a
+       bitwise operator, a shift or a mux
+
+A line enters the pool of its class only if an operator of that class applies
+to it. Each pool is shuffled with
+``shuf --random-source=build/mutants/random_<seed>.bin``, where the source is
+the concatenation of SHA-256 over ``"<seed>:<block>"`` for blocks 0 to 4095,
+and the first 15 lines of each pool are taken. The table is the stored draw.
+The first draw used seed 1 (``python3 scripts/mutants.py draw --count 30
+--seed 1``). A later draw must use another seed, skips the lines already in
+the table and only adds rows.
+
+The operator of a row is taken from the operators of its class that apply to
+the line, in the order of the list below, as entry (n - 1) modulo their
+number, where n is the row number. Every operator acts on the first place in
+the line where it applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Change
+     - Classes
+   * - negate condition
+     - ``if (c)`` becomes ``if (!(c))``
+     - control
+   * - swap && and ||
+     - one ``&&`` becomes ``||`` or the reverse
+     - control
+   * - swap == and !=
+     - one equality becomes an inequality or the reverse
+     - control
+   * - flip comparison
+     - ``<`` becomes ``>=``, ``>`` becomes ``<=``, ``>=`` becomes ``<``
+     - control
+   * - constant off by one
+     - a sized constant, or a plain number outside brackets, moves by one
+       within its width
+     - both
+   * - invert bit
+     - ``1'b0``, ``1'b1``, ``'0`` or ``'1`` is inverted
+     - both
+   * - drop OR term
+     - one operand of ``|`` or ``||`` is removed
+     - both
+   * - swap mux operands
+     - ``c ? a : b`` becomes ``c ? b : a``
+     - both
+   * - swap + and -
+     - one binary ``+`` becomes ``-`` or the reverse
+     - datapath
+   * - force valid to 0
+     - the right side of an assignment to a valid bit becomes ``1'b0``
+     - control
+
+Tests
+-----
+
+A row is run against the unit testbench of its file, as listed below. A file
+without a unit testbench would be given the top-level cases ``ctlreg``,
+``flow``, ``loop_threads``, ``i_irq`` and ``m_resv``, compared against the
+ISS. A survivor can later be moved to a directed top-level case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Files
+     - Test
+   * - ``eel_decode_slot``, ``eel_decode``, ``eel_fetch_thread``,
+       ``eel_fetch``
+     - ``make -C dv/unit/decode run``
+   * - ``eel_sched``
+     - ``make -C dv/unit/sched run``
+   * - ``eel_bypass``, ``eel_regfile``
+     - ``make -C dv/unit/regfile run``
+   * - ``eel_alu32``, ``eel_xu``, ``eel_xu_simd``, ``eel_xu_mul``,
+       ``eel_xu_reduce``, ``eel_xu_final``
+     - ``make -C dv/unit/xu run``
+   * - ``eel_agu``, ``eel_du``
+     - ``make -C dv/unit/du run``
+   * - ``eel_flow``, ``eel_flow_cond``, ``eel_flow_trace``
+     - ``make -C dv/unit/flow run``
+   * - ``eel_ctl``
+     - ``make -C dv/unit/ctl run``
+
+Running
+-------
+
+``make mutants`` copies ``rtl/`` once into ``build/mutants/snapshot``, so that
+every run sees the same sources, and then runs up to six rows in parallel.
+Each row gets its own copy in ``build/mutants/m<nn>/rtl``. The line is found
+by its old text, because line numbers drift as the RTL changes, and when the
+text occurs more than once the occurrence nearest to the recorded line number
+is mutated. A unit testbench is run as ``make -C dv/unit/<unit> -o lint run
+ROOT=<copy> BUILD=<folder>``, which builds it from the copy and skips its
+lint step. For a top-level row the core testbench is built from the copy with
+Verilator and ``dv/run_tests.py`` is given the binary with ``--tb-bin`` and
+its own folder with ``--build``. Verilator runs with ``-Wno-fatal`` added,
+because a mutant often leaves a signal unused, which is not a build failure
+of interest here.
+
+Every distinct test is also run once on the unmutated snapshot. A mutant
+whose test fails on the snapshot as well cannot be counted as killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+     - Counted as
+   * - killed
+     - the test failed, including a cycle watchdog or an assertion of the
+       testbench, and its baseline passed
+     - killed
+   * - survived
+     - the test passed
+     - survived
+   * - time-out
+     - the test passed no verdict within 1800 s of wall-clock time
+     - survived
+   * - no baseline
+     - the test failed, but it also fails without the mutant
+     - survived
+   * - not built
+     - the mutated copy did not compile
+     - not built
+   * - line gone
+     - the old text is no longer in the file
+     - not built
+
+The script prints one line per row, the run time and the closing line
+``N killed, N survived, N not built``, writes the results into the result
+column of the table and exits with status 1 if a survivor has no waiver. A
+single row can be rerun with ``python3 scripts/mutants.py run --record <number>``.
+
+Results
+-------
+
+The first draw (seed 1) gave 30 rows, 15 in control logic and 15 in the
+datapath. The first full run of ``make mutants`` took 919 s with six jobs on a
+shared eight-core machine, and every baseline passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Killed
+     - Survived
+     - Not built
+   * - first full run
+     - 22
+     - 8
+     - 0
+   * - after the treatment below
+     - 26
+     - 2 open, 1 equivalent, 1 waived
+     - 0
+
+Survivors
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Mutant
+     - Treatment
+   * - 4
+     - the PC write capture in ``eel_ctl`` is enabled when no PC write is
+       pending
+     - ``tb_ctl`` does not check ``pc_wr_data_o``. The row was moved to the
+       top-level cases ``ctlreg`` and ``hwloop``, where the threads start at a
+       wrong address and the watchdog fails the run. Killed.
+   * - 9
+     - the default of ``wr_ok`` in ``eel_ctl`` is 0
+     - Every region that can answer anything but DECERR assigns ``wr_ok``, so
+       the default is never used. Proved with eqy (see below).
+   * - 11
+     - an inactive E1 packet carries all four loop-write bits in ``eel_flow``
+     - Waived. Such a packet never commits, and the loop registers and the
+       trace take ``loop_wr`` only on commit.
+   * - 12
+     - the EMPTY counter of ``eel_ctl`` does not count
+     - Open. No testbench compares EMPTY with the empty cycles that it
+       drives. A check in ``tb_ctl`` is needed.
+   * - 18
+     - debug register accesses in ``eel_sched`` give a control-register
+       number to general registers and M0 to control registers
+     - The sched testbench does not check the debug micro-op. The row was
+       moved to the top-level case ``a_debug_regs``, which reads back a
+       wrong value after the debug write. Killed.
+   * - 23, 24
+     - the memop immediate gains bit 5, and the memop OR drops its operand,
+       in ``eel_du``
+     - ``tb_du`` reports ``TB FAIL`` but exits with 0, so its ``make run``
+       passes. The script now treats a ``TB FAIL`` line as a failure. Killed.
+   * - 27
+     - the decode round-robin pointer of ``eel_fetch`` stays on the thread
+       that was just taken
+     - Open. Results do not change, only the order of decode between
+       threads. A fairness check in ``tb_fetch`` is needed.
+
+The equivalence of row 9 is proved by ``eqy`` on ``eel_ctl`` alone, with
+``wr_ok`` and ``wr_known`` excluded from matching so that the response logic
+is compared as a whole.
