@@ -286,22 +286,37 @@ the micro-op is sent.
 
 ``eel_flow`` takes the entry when the micro-op reaches W, unless STATUS.IE is
 clear by then. It writes the trace record of the interrupt in that W slot. An
-older packet that parks or faults removes the micro-op, and it is sent again.
+older packet's redirect removes the micro-op, and it is sent again. An older
+fault removes it as well, and its exception clears IE.
 
 ``eel_fetch`` keeps the reserved thread's packet at EVB + 0x60 decoded in a
 one-entry vector buffer. The line is requested ahead of every thread, decoded
 through the shared decode stage, and refetched after each use or when EVB or
-the reservation changes. While the entry micro-op is between R and E3,
-``eel_sched`` asks for the buffer as the thread's head (``vec_sel_o``), and its
-next own turn issues the handler's first packet from it. Fetch then restarts
-the thread behind that packet with the running loop state of ``eel_flow``. In
-W, the entry keeps the younger packets only if the handler packet came from the
-buffer for the current vector. Otherwise ``wdec_o`` marks the micro-op with
-``exc``, which removes the younger packets, and fetch is redirected to the
-vector, or to the interrupted packet when IE was cleared. A
-handler packet that reads a control register is held while the micro-op is in
-R or E1, and in the cycle the micro-op is in W it receives the new ELR, SSR,
-CAUSE and STATUS from ``eel_flow`` directly.
+the reservation changes. While the entry micro-op is between R and E3 and
+every older packet of the thread but a write micro-op has left W, ``eel_sched``
+asks for the buffer as the thread's head (``vec_sel_o``), and the thread's own
+turn issues the handler's first packet from it. Waiting for the older packets
+keeps a packet that parks from removing a handler packet that has already
+emptied the buffer. Fetch then restarts the thread behind that packet with the
+running loop state of ``eel_flow``. In W, the entry keeps the younger packets
+only if the handler packet came from the buffer for the current vector.
+Otherwise ``wdec_o`` marks the micro-op with ``exc``, which removes the younger
+packets, and fetch is redirected to the vector, or to the interrupted packet
+when IE was cleared. A handler packet that reads a control register is held
+while the micro-op is in R or E1, and in the cycle the micro-op is in W it
+receives the new ELR, SSR, CAUSE and STATUS from ``eel_flow`` directly.
+
+A packet that would park while its thread has a request that can be taken
+(``irq_park_o`` of ``eel_sched``) takes the entry in its own W instead. ELR
+receives the packet's address, the replay entries are cleared as for an
+exception, the micro-op and the younger packets are removed, and fetch is
+redirected to the vector.
+
+An entry that removes the younger packets, by the micro-op or by a packet that
+would park, is reported on ``wdec_o`` as ``exc`` with the interrupt cause. It
+is the only ``exc`` whose cause has bit 7 set. The reserved thread then issues
+the handler packet from the vector buffer in its next own turn, if the buffer
+is ready, without a second micro-op.
 
 .. list-table::
    :header-rows: 1
@@ -317,12 +332,16 @@ CAUSE and STATUS from ``eel_flow`` directly.
    * - 2 to 6
      - Entry micro-op sent in the thread's own turn or the next one, after a
        memop write pass
+   * - 6 at the latest
+     - Last older packet that can park or fault passes W
    * - 5 to 9
      - Handler packet issues from the vector buffer in the next own turn
 
-A micro-op that is removed by an older packet's redirect, park or exception is
-sent again, which adds up to four cycles. ``IrqLatency`` in ``eel_sched``
-checks the 12-cycle bound.
+A micro-op that is removed by an older packet's redirect is sent again, which
+adds up to four cycles. A packet of the reserved thread that parks was issued
+in an own turn no later than cycle 1, so it passes W by cycle 6 and the next
+own turn falls in cycle 9 at the latest. ``IrqLatency`` in ``eel_sched`` checks
+the 12-cycle bound.
 
 A debug access of a halted thread is a micro-op with ``pkt_t.dbg`` set, which
 ``eel_sched`` issues in the thread's turn from ``dbg_req_o`` of ``eel_ctl``.

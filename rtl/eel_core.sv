@@ -93,6 +93,7 @@ module eel_core
   logic [MaxThreads-1:0]                vec_sel;
   logic                                 vec_ready;
   vec_issue_t                           vec_issue;
+  irq_req_t [MaxThreads-1:0]            irq_park;
   dbg_req_t                             dbg_req;
   dbg_rsp_t                             dbg_rsp;
 
@@ -149,6 +150,7 @@ module eel_core
     .irq_ie_i(irq_ie),
     .vec_sel_o(vec_sel),
     .vec_issue_o(vec_issue),
+    .irq_park_o(irq_park),
     .dbg_i(dbg_req),
     .vec_ready_i(vec_ready)
   );
@@ -257,6 +259,7 @@ module eel_core
     .st_w_i(st_w),
     .trace_o(trace_o),
     .vec_issue_i(vec_issue),
+    .irq_park_i(irq_park),
     .irq_ie_o(irq_ie),
     .evb_o(evb),
     .run_o(run_loop),

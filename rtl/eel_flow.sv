@@ -43,6 +43,7 @@ module eel_flow
   output trace_t                        trace_o,
 
   input  vec_issue_t                    vec_issue_i = '0,
+  input  irq_req_t [MaxThreads-1:0]     irq_park_i = '0,
   output logic [MaxThreads-1:0]         irq_ie_o,
   output logic [MaxThreads-1:0][31:0]   evb_o,
   output logic [MaxThreads-1:0][3:0][31:0] run_o,
@@ -491,6 +492,9 @@ module eel_flow
   logic        w_commit;
   logic        w_kill;
   logic [31:0] w_cr_val;
+  logic        w_retry;
+  logic        park_entry;
+  logic [15:0] park_cause;
   logic        w_irq;
   logic        irq_take;
   logic        irq_keep;
@@ -509,18 +513,25 @@ module eel_flow
     end
   end
 
+  // A packet that would park while its thread's interrupt is pending takes the
+  // entry instead, with ELR at the packet, to avoid a second pass of the entry
+  // micro-op after the abandon.
   assign w_exc = w_valid && (w_q.fault || data_err);
-  assign w_park = w_valid && !w_q.fault && !data_err && data_retry;
+  assign w_retry = w_valid && !w_q.fault && !data_err && data_retry;
+  assign w_park = w_retry && !irq_park_i[w_tid].valid;
+  assign park_entry = w_retry && irq_park_i[w_tid].valid;
+  assign park_cause = CauseIrq | 16'(irq_park_i[w_tid].line);
   assign w_commit = w_valid && !w_q.fault && !data_err && !data_retry;
-  assign w_kill = w_exc || w_park;
+  assign w_kill = w_exc || w_retry;
 
   assign wdec_o.valid = w_valid || irq_kill;
   assign wdec_o.tid = w_tid;
   assign wdec_o.commit = w_commit;
   assign wdec_o.park = w_park;
-  assign wdec_o.exc = w_exc || irq_kill;
+  assign wdec_o.exc = w_exc || irq_kill || park_entry;
   assign wdec_o.is_wait = w_commit && w_q.is_wait;
-  assign wdec_o.cause = w_q.fault ? w_q.cause : CauseDataErr;
+  assign wdec_o.cause = park_entry ? park_cause :
+                        w_q.fault || irq_take ? w_q.cause : CauseDataErr;
   assign wdec_o.pc = w_q.pc;
 
   // interrupt entry micro-op
@@ -581,9 +592,9 @@ module eel_flow
   logic [31:0] entry_pc;
   logic        arch_commit;
 
-  assign entry = w_exc || irq_take;
+  assign entry = w_exc || irq_take || park_entry;
   assign entry_cause = irq_take ? w_q.cause : wdec_o.cause;
-  assign entry_vector = irq_take ? VecIrq : w_q.fault ? w_q.vector : VecDataErr;
+  assign entry_vector = irq_take || park_entry ? VecIrq : w_q.fault ? w_q.vector : VecDataErr;
   assign entry_elr = irq_take ? pc_q[w_tid] : w_q.fault && w_q.trap ? w_q.next_pc : w_q.pc;
   assign entry_pc = {evb_q[w_tid][31:7], entry_vector};
   assign arch_commit = w_commit && !w_q.mwr;
@@ -878,6 +889,8 @@ module eel_flow
   `EEL_ASSERT(IrqKeepFast, irq_keep |-> fast_q[w_tid])
   `EEL_COVER(IrqKeep, irq_keep)
   `EEL_COVER(IrqCancel, w_irq && !irq_take)
+  `EEL_ASSERT(ParkEntryIe, park_entry |-> status_q[w_tid][0])
+  `EEL_COVER(ParkEntry, park_entry)
   `EEL_ASSERT(SchedWriteOnCommit, !sched_wr_valid_o || $past(arch_commit))
   logic trace_writes;
 

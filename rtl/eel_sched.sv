@@ -37,6 +37,7 @@ module eel_sched
   input  logic     [MaxThreads-1:0] irq_ie_i = '0,
   output logic     [MaxThreads-1:0] vec_sel_o,
   output vec_issue_t                vec_issue_o,
+  output irq_req_t [MaxThreads-1:0] irq_park_o,
   input  dbg_req_t                  dbg_i = '0,
   input  logic                      vec_ready_i = 1'b0
 );
@@ -117,8 +118,11 @@ module eel_sched
   thread_vec_t                    irq_hold;
   thread_vec_t                    irq_abandon;
   thread_vec_t                    vec_sel;
+  thread_vec_t                    vec_early;
   thread_vec_t                    vec_done_q;
-  thread_vec_t                    older_near;
+  thread_vec_t                    vec_owed_q;
+  thread_vec_t                    vec_owed_d;
+  thread_vec_t                    older_live;
   logic                           marker_slot;
   tid_t                           marker_tid;
   logic                           dbg_slot;
@@ -437,9 +441,9 @@ module eel_sched
   // W. It may take the turn of any thread but the reserved one, and it waits
   // while a memop first pass still owes its write micro-op. The reserved
   // thread's handler packet can follow it at once from the vector buffer,
-  // while the micro-op is between R and E3 and no older packet of the thread
-  // is before E2, so that no loop update is left in flight when fetch
-  // restarts the thread.
+  // while the micro-op is between R and E3 and every older packet of the
+  // thread but a write micro-op has left W. An older packet that parks would
+  // otherwise remove the handler packet after it has used up the buffer.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
       irq_pend[t] = exists[t] && irq_req_i[t].valid && irq_ie_i[t] &&
@@ -447,20 +451,21 @@ module eel_sched
       irq_live[t] = 1'b0;
       irq_early[t] = 1'b0;
       irq_near[t] = 1'b0;
-      older_near[t] = 1'b0;
+      older_live[t] = 1'b0;
       for (int s = 0; s < NumStages; s++) begin
         if (valid_q[s] && tid_q[s] == tid_t'(t) && irq_st_q[s]) begin
           irq_live[t] = 1'b1;
           irq_early[t] |= s != StW;
           irq_near[t] |= s <= StE1;
         end
-        if (valid_q[s] && tid_q[s] == tid_t'(t) && !irq_st_q[s] && s <= StE1) begin
-          older_near[t] = 1'b1;
+        if (valid_q[s] && tid_q[s] == tid_t'(t) && !irq_st_q[s] && !mwr_q[s] && s != StW) begin
+          older_live[t] = 1'b1;
         end
       end
       irq_cand[t] = irq_pend[t] && !irq_live[t] && !write_due[t] && !wait_hold[t];
-      vec_sel[t] = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t) && irq_early[t] &&
-                   !vec_done_q[t] && !older_near[t];
+      vec_early[t] = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t) && irq_early[t] &&
+                     !vec_done_q[t] && !older_live[t];
+      vec_sel[t] = vec_early[t] || (vec_owed_q[t] && vec_ready_i);
       // ELR, SSR, CAUSE and STATUS of the entry reach E1 from W at the earliest
       irq_hold[t] = ((irq_pend[t] || irq_live[t]) && !vec_sel[t]) ||
                     (head_pkt_i[t].cr_rd && irq_near[t]);
@@ -588,8 +593,44 @@ module eel_sched
     end
   end
 
+  // entry without a handler packet
+  // An entry that removes the younger packets, made by the micro-op or by a
+  // packet that would park while the interrupt is pending, is reported as exc
+  // with the interrupt cause, the only exc whose cause has bit 7 set. The
+  // reserved thread then issues the handler packet from the vector buffer in
+  // its next own turn.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      logic reserved;
+
+      reserved = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t);
+      irq_park_o[t].valid = irq_pend[t];
+      irq_park_o[t].line = irq_req_i[t].line;
+      vec_owed_d[t] = vec_owed_q[t];
+      if (grant[t] || state_q[t] != TS_RUNNING || halt_q[t]) begin
+        vec_owed_d[t] = 1'b0;
+      end
+      if (wdec_i.valid && wdec_i.exc && wdec_i.cause[7] && wdec_i.tid == tid_t'(t) &&
+          irq_pend[t]) begin
+        vec_owed_d[t] = 1'b1;
+      end
+      if (!reserved || !exists[t]) begin
+        vec_owed_d[t] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vec_owed_q <= '0;
+    end else begin
+      vec_owed_q <= vec_owed_d;
+    end
+  end
+
+  // eel_flow claims the buffer only for a handler that runs ahead of its micro-op
   assign vec_sel_o = vec_sel;
-  assign vec_issue_o.valid = issue && vec_sel[sel_tid];
+  assign vec_issue_o.valid = issue && vec_early[sel_tid];
   assign vec_issue_o.tid = sel_tid;
   assign vec_issue_o.pc = head_pkt_i[sel_tid].pc;
 
@@ -763,7 +804,7 @@ module eel_sched
   assign irq_seen = sched_cfg_i.resv_en && irq_req_i[resv].valid && irq_ie_i[resv] &&
                     state_q[resv] != TS_HALTED && !step_q[resv] && !halt_q[resv] &&
                     !run_ctl_i.halt[resv];
-  assign irq_done = vec_issue_o.valid && vec_issue_o.tid == resv;
+  assign irq_done = issue && sel_tid == resv && vec_sel[resv];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -775,8 +816,8 @@ module eel_sched
       if (!irq_timing_q) begin
         irq_timing_q <= irq_seen && vec_ready_i && !irq_live[resv] && irq_cfg_q == sched_cfg_i;
         irq_wait_q   <= 4'd1;
-      end else if (irq_done || !(irq_seen || irq_live[resv]) || !vec_ready_i ||
-                   irq_cfg_q != sched_cfg_i) begin
+      end else if (irq_done || !(irq_seen || irq_live[resv] || vec_owed_q[resv]) ||
+                   !vec_ready_i || irq_cfg_q != sched_cfg_i) begin
         irq_timing_q <= 1'b0;
       end else begin
         irq_wait_q <= irq_wait_q + 4'd1;
@@ -788,7 +829,9 @@ module eel_sched
   `EEL_ASSERT(MarkerNotInResvTurn, !(op_issue && !dbg_slot && sched_cfg_i.resv_en &&
                                      turn_q == sched_cfg_i.resv_tid && op_tid != turn_q))
   `EEL_ASSERT(DebugHalted, !(op_issue && dbg_slot && state_q[op_tid] != TS_HALTED))
-  `EEL_ASSERT(VecSelReserved, (vec_sel & ~irq_live) == '0)
+  `EEL_ASSERT(VecSelReserved, (vec_sel & ~irq_live & ~vec_owed_q) == '0)
+  `EEL_ASSERT(VecOwedIdle, (vec_owed_q & (in_r | in_e1 | in_e2)) == '0)
+  `EEL_COVER(IrqParkEntry, vec_owed_q != '0)
   `EEL_COVER(IrqFastIssue, irq_done)
 
   // reservation bound

@@ -39,6 +39,7 @@ module tb_sched
 
   logic [MaxThreads-1:0] vec_sel;
   vec_issue_t            vec_issue;
+  irq_req_t [MaxThreads-1:0] irq_park;
 
   eel_sched #(
     .NUM_THREADS(NUM_THREADS)
@@ -63,7 +64,8 @@ module tb_sched
     .perf_issue_tid_o(perf_issue_tid),
     .perf_empty_o    (perf_empty),
     .vec_sel_o       (vec_sel),
-    .vec_issue_o     (vec_issue)
+    .vec_issue_o     (vec_issue),
+    .irq_park_o      (irq_park)
   );
 
   initial clk = 1'b0;
