@@ -1,0 +1,89 @@
+# Eelpout-DSP core
+
+Eelpout-DSP is the execution core of a four-thread, four-slot VLIW fixed-point
+DSP for the layer-1 cluster of a 5G NR modem. Each packet holds up to four
+32-bit instructions for two 64-bit SIMD multiply slots (X0, X1) and two
+load/store slots (D0, D1). Threads share one six-stage pipeline in interleaved
+or dynamic mode, and one thread can be reserved for real-time work. The RTL is
+SystemVerilog for ASAP7 at 400 MHz.
+
+```
+               fetch port (128 b)                     AXI4-Lite   irq[31:0]
+                      |                                    |          |
+               +-------------+    head packets      +----------------------+
+               |  eel_fetch  |--------------------->|       eel_ctl        |
+               | queues,     |          |           | control, counters,   |
+               | decode      |          v           | interrupt registers  |
+               +-------------+   +-------------+    +----------------------+
+                      ^          |  eel_sched  |<-------------+
+             redirect |          | turns, SB,  |<---- data wake
+                      |          | park, wake  |
+                      |          +-------------+
+                      |                 | S -> R
+               +-------------+   +--------------------------------------+
+               |  eel_flow   |<->|              eel_regfile             |
+               | predicates, |   | 4 x 32 x 32 b, pairs, P0-P3, M, CS,  |
+               | loops, PC,  |   | USR, HIST, bypass, atomic commit     |
+               | commit,     |   +--------------------------------------+
+               | exceptions  |      | X0       | X1       | D0     | D1
+               +-------------+   +------+   +------+   +------+ +------+
+                                 |eel_xu|   |eel_xu|   |eel_du| |eel_du|
+                                 +------+   +------+   +------+ +------+
+                                                          |        |
+                                                     64 b port 0  port 1
+```
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | The RTL and its file list `eel_core.f` |
+| `doc/` | Specification: `isa.rst`, `interface.rst`, `microarchitecture.rst`, `design_review.rst`, `models.rst` |
+| `dv/` | Testbenches, the instruction-set simulator (`dv/iss`), the assembler (`dv/asm`), kernel models (`dv/kernels`), test programs (`dv/tests/cases`) |
+| `model/` | Murphi models of the memory protocol and the replay pipeline |
+| `include/` | C register header |
+
+## Running
+
+The tests need Verilator 5, slang, Yosys with `read_slang`, gcc, make and
+Python 3 with NumPy. The CI entry point `.ci/run` installs the Debian packages
+that are missing and runs:
+
+```
+make lint test elab
+```
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on `rtl/eel_core.f` at 4 threads and 32 registers, and at 2 threads and 16 registers |
+| `make test` | Unit testbenches (`dv/run_unit.py`), then every program of `dv/tests/cases` and the random programs on the RTL in both modes with and without injected retries, each thread's commit log compared with the ISS (`dv/run_tests.py`) |
+| `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
+| `make model` | The Murphi models (needs the Debian package `rumur`), outside CI |
+| `make measure` | Only the measurement runs, printing one `RESULT` line each |
+| `make formal` | SymbiYosys proofs of the reservation bound, the scoreboard and commit atomicity (`doc/formal.rst`) |
+| `make coverage` | Line, branch and cover-point coverage over the unit and top-level tests (`doc/coverage.rst`) |
+| `make mutants` | The mutation table of deliberate test bugs (`doc/mutants.rst`) |
+| `make synth` | Synthesis of the full-size core on ASAP7 and timing at the slow corner (`doc/synthesis.rst`), outside CI |
+
+The Murphi models need `rumur`, which Debian serves under that name.
+
+## Features
+
+| Feature | Unit | Top-level test |
+|---|---|---|
+| Packets of one to four words, duplex subinstructions, right-aligned slot rule, every illegal-packet rule | `eel_fetch` | `duplex`, `illegal`, `c_base_dest_illegal`, random programs |
+| Per-thread fetch queues with retry and error handling, loop back-edge prediction, loop-0 buffer, loop start lines | `eel_fetch` | `hwloop`, `loop_threads`, `c_loop_lines`, `fetch_error` |
+| Interleaved and dynamic issue, reservation, scoreboard, park and wake | `eel_sched` | every case in both modes, `m_dyn_chain`, `m_resv`, `c_mode_switch_park` |
+| 4 x 32 x 32-bit registers with pairs, P0 to P3, M0, M1, CS0, CS1, USR, HIST, bypass and atomic commit | `eel_regfile` | every case |
+| ALU32 in every slot; SIMD, multiplies, dot product, sliding-window FIR, complex multiply, LMS multiply-accumulate, SAD, ACS with HIST in X0 and X1 | `eel_xu`, `eel_alu32` | `alu32`, `xu`, the six kernels `k_*` |
+| Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*`, `c_fault_entry_clear` |
+| Conditions and `.new` predicates, branches, compare-and-jump, two loop levels, precise exceptions, trap and rte, wait, commit trace | `eel_flow` | `pred_new`, `flow`, `c_loop_end_branch`, `trap`, `misalign`, `data_error`, `c_error_beats_retry` |
+| Interrupt routing and priority, wait and resume, the reserved thread's vector buffer | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*`, `a_irq_route`, `a_irq_route_busy` |
+| AXI4-Lite control port: thread start, halt, resume, step, debug window, counters | `eel_ctl` | `a_step`, `a_debug_regs`, halt and mode-change runs, error responses in every run |
+
+Every program runs in interleaved and dynamic mode, with and without injected
+fetch and data retries, and each thread's commit log must equal the ISS's.
+Kernel outputs are also checked against NumPy fixed-point models
+(`dv/kernels`).
+
+## Measured results
