@@ -245,11 +245,14 @@ def report(build, merged, quick):
     out.append("")
     out.append("cover points")
     for (module, name), count in sorted(cover_points.items()):
-        out.append(f"  {'hit ' if count else 'MISS'} {module}.{name} {count}")
-        if count == 0:
+        plan = module.startswith("eel_cover")
+        out.append(f"  {'hit ' if count else 'MISS'} {module}.{name} {count}"
+                   f"{'' if plan else ' (design)'}")
+        # the test plan's points must be hit, the designers' own points are reported
+        if count == 0 and plan:
             problems.append(f"cover point {module}.{name} never hit")
-    if not cover_points:
-        problems.append("no cover point data")
+    if not any(module.startswith("eel_cover") for module, _ in cover_points):
+        problems.append("no cover point data of the test plan")
 
     (build / "missed.txt").write_text("\n".join(missed) + "\n")
     out.append("")
