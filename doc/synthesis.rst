@@ -253,3 +253,76 @@ Both paths start at ``dmem_rsp_i`` with the 1000 ps input delay.
 
 Both paths meet timing with more than 800 ps to spare. The full paths are in
 ``build/synth/sta_port_load.txt`` and ``build/synth/sta_port_retry.txt``.
+
+Second attempt
+--------------
+
+Two changes were made against the failing E1 paths: the unsigned compare of
+``eel_alu32`` was taken off the shared adder, and ``eel_flow_cond`` now
+resolves the chain of ``.new`` conditions for every combination of the five
+compare results from the early micro-op fields, so that the late compare
+results only select one combination. The figures below are from ``make synth``
+on the design after both changes, which by then also held memops, interrupts,
+the debug window and the loop start buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Budget
+   * - ``eel_fetch``
+     - 97543
+     - 10000
+   * - ``eel_sched``
+     - 9763
+     - 5000
+   * - ``eel_regfile``
+     - 132818
+     - 45000
+   * - ``eel_xu`` X0
+     - 27914
+     - 12000
+   * - ``eel_xu`` X1
+     - 27502
+     - 12000
+   * - ``eel_du`` D0
+     - 8329
+     - 5000
+   * - ``eel_du`` D1
+     - 8244
+     - 5000
+   * - ``eel_flow``
+     - 50577
+     - 4000
+   * - ``eel_ctl``
+     - 8249
+     - 5000
+   * - Total
+     - 370941
+     - 105000
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Worst negative slack
+     - -988.1 ps
+   * - Total negative slack
+     - -1321774 ps
+   * - Failing endpoints
+     - 5577 of 32981
+   * - Load data to the E1 operands
+     - +822.7 ps
+   * - Retry code to the commit enables
+     - +789.9 ps
+
+The E1 paths through ``eel_flow`` improved only to -295 ps (``redirect_o``),
+and the slot lanes of X0, X1, D0 and D1 still fail by 55 to 76 ps. The worst
+paths are new. The retry code of a data response now reaches the fetch request
+port (``imem_req_o``, -988 ps) and the fetch unit's in-flight tracking (-426 ps)
+through the same cycle, and also the empty-cycle counter of ``eel_ctl``
+(-258 ps). A port input must not reach a port output in one cycle, so the
+fetch request must be made independent of the W decision of the same cycle.
+These misses remain open after the two attempts.
