@@ -41,16 +41,20 @@ SystemVerilog for ASAP7 at 400 MHz.
 | `doc/` | Specification: `isa.rst`, `interface.rst`, `microarchitecture.rst`, `design_review.rst`, `models.rst` |
 | `dv/` | Testbenches, the instruction-set simulator (`dv/iss`), the assembler (`dv/asm`), kernel models (`dv/kernels`), test programs (`dv/tests/cases`) |
 | `model/` | Murphi models of the memory protocol and the replay pipeline |
+| `formal/` | SymbiYosys harnesses and proof scripts |
+| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
+| `scripts/` | Elaboration, coverage and mutation scripts |
 | `include/` | C register header |
 
 ## Running
 
 The tests need Verilator 5, slang, Yosys with `read_slang`, gcc, make and
-Python 3 with NumPy. The CI entry point `.ci/run` installs the Debian packages
-that are missing and runs:
+Python 3 with NumPy, and SymbiYosys with yices and bitwuzla for the proofs.
+The CI entry point `.ci/run` installs the Debian packages that are missing and
+runs the test command:
 
 ```
-make lint test elab
+make lint test elab formal coverage mutants
 ```
 
 | Target | What it does |
@@ -60,7 +64,7 @@ make lint test elab
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make model` | The Murphi models (needs the Debian package `rumur`), outside CI |
 | `make measure` | Only the measurement runs, printing one `RESULT` line each |
-| `make formal` | SymbiYosys proofs of the reservation bound, the scoreboard and commit atomicity (`doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs at two threads and eight registers of the reservation bound, the scoreboard and commit atomicity (`doc/formal.rst`) |
 | `make coverage` | Line, branch and cover-point coverage over the unit and top-level tests (`doc/coverage.rst`) |
 | `make mutants` | The mutation table of deliberate test bugs (`doc/mutants.rst`) |
 | `make synth` | Synthesis of the full-size core on ASAP7 and timing at the slow corner (`doc/synthesis.rst`), outside CI |
@@ -87,3 +91,38 @@ Kernel outputs are also checked against NumPy fixed-point models
 (`dv/kernels`).
 
 ## Measured results
+
+| Target | Requirement | Measured | Measured by |
+|---|---|---|---|
+| MAC utilization, four threads running a 16-bit FIR (32 taps, 256 outputs each) with TCM hits | at least 90% of 8 MACs per cycle | 93.7%, with no bank-conflict retry | `make measure` (`k_fir`, interleaved) |
+| Dynamic-mode speedup, one thread running dependent ALU32 packets | at least 1.8 | 2.00 | `make measure` (`m_dyn_chain`) |
+| Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
+| Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles in both modes (36 interrupts) | `make measure` (`i_irq_latency`) |
+| Clock on ASAP7 at the slow corner | 2.5 ns | not met: worst negative slack -988 ps, 371k cells against a budget of 105k | `make synth` |
+
+The figures of `make formal`, `make coverage` and `make mutants` are in
+`doc/formal.rst`, `doc/coverage.rst` and `doc/mutants.rst`.
+
+## Known issues
+
+- Timing is not met at 400 MHz (`make synth`, `doc/synthesis.rst`). After two
+  attempts the worst negative slack is -988 ps. The retry code of a data
+  response reaches the fetch request port and the fetch unit's in-flight
+  tracking in the same cycle, and the `.new` condition and redirect logic of
+  `eel_flow` in E1 still misses by 295 ps.
+- The core is 3.5 times its cell budget (371k cells against 105k, `make
+  synth`). The 28 register-file read ports, the four fetch threads, and the
+  trace records that `eel_flow` holds for memops are the largest parts.
+- `make pnr` and the gate-level check of the synthesized netlist in Icarus are
+  not built yet.
+- The design's own cover point `eel_flow.IrqCancel` (an interrupt entry whose
+  thread cleared IE before it reached W) is never hit by a test.
+- Decode fairness between threads is not measured by any test (mutation row
+  27 is waived for that reason).
+- Programs that take interrupts are compared with the ISS run that replays the
+  RTL's interrupt positions, not between modes, because the positions depend
+  on timing.
+- The protocol and replay models leave out parts of the design, which
+  `doc/models.rst` lists.
+- The full CI run takes longer than the half hour aimed at, because the
+  coverage and mutation runs each rebuild the core testbench.
