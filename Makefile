@@ -66,9 +66,13 @@ model:
 	model/run.sh
 
 # synthesis and timing of the full core, run outside CI
-.PHONY: synth
+.PHONY: synth synth-unit
 synth:
 	syn/synth.sh $(BUILD)/synth
+
+# one unit alone, for example make synth-unit UNIT=eel_fetch PARAMS="NUM_THREADS 4"
+synth-unit:
+	EEL_TOP=$(UNIT) EEL_PARAMS="$(PARAMS)" syn/synth.sh $(BUILD)/synth-$(UNIT)
 
 # mutation table, run outside CI
 .PHONY: mutants

@@ -2,14 +2,17 @@ EEL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 EEL_RTL := $(EEL_ROOT)/rtl
 
 export PLATFORM = asap7
-export DESIGN_NAME = eel_core
-export DESIGN_NICKNAME = eel_core
+# a unit can be synthesized alone with EEL_TOP and EEL_PARAMS
+EEL_TOP ?= eel_core
+EEL_PARAMS ?= NUM_THREADS 4 NUM_GPRS 32
+export DESIGN_NAME = $(EEL_TOP)
+export DESIGN_NICKNAME = $(EEL_TOP)
 
 # sources from the shared file list
 export VERILOG_FILES = $(addprefix $(EEL_RTL)/,$(filter %.sv,$(shell cat $(EEL_RTL)/eel_core.f)))
 export VERILOG_INCLUDE_DIRS = $(EEL_RTL)
 export VERILOG_DEFINES = -D SYNTHESIS
-export VERILOG_TOP_PARAMS = NUM_THREADS 4 NUM_GPRS 32
+export VERILOG_TOP_PARAMS = $(EEL_PARAMS)
 export SDC_FILE = $(EEL_ROOT)/syn/constraint.sdc
 
 # front end and mapping

@@ -1,5 +1,3 @@
-current_design eel_core
-
 set clk_period 2500
 set input_max [expr {0.40 * $clk_period}]
 set input_min 0

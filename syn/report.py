@@ -78,19 +78,29 @@ def cell_counts(stat):
 
 def main():
     out = Path(sys.argv[1] if len(sys.argv) > 1 else "build/synth")
+    top = sys.argv[2] if len(sys.argv) > 2 else "eel_core"
     stat = read(out, "synth_stat.txt")
     check = read(out, "synth_check.txt")
     yosys_log = read(out, "yosys.log")
     summary = read(out, "sta_summary.txt")
     endpoints = read(out, "sta_endpoints.tsv")
-    load = read(out, "sta_port_load.txt")
-    retry = read(out, "sta_port_retry.txt")
     ok = True
 
     # cells per unit
     counts = cell_counts(stat)
     if not counts:
         fail("no module found in synth_stat.txt")
+    if top != "eel_core":
+        if top not in counts:
+            fail(f"no total for {top} in synth_stat.txt")
+        print(f"Cells of {top}: {counts[top]}")
+        for module, cells in sorted(counts.items(), key=lambda item: -item[1]):
+            if module != top:
+                print(f"  {module:<40}{cells:>9}")
+        timing_report(out, stat, check, yosys_log, summary, endpoints)
+        return
+    load = read(out, "sta_port_load.txt")
+    retry = read(out, "sta_port_retry.txt")
     per_unit = {label: 0 for label, _, _ in UNITS}
     per_unit["eel_core"] = 0
     total = counts.pop("eel_core", None)
@@ -105,6 +115,27 @@ def main():
         print(f"  {label:<14}{per_unit[label]:>9}{budget:>9}{per_unit[label] / budget:>8.2f}")
     print(f"  {'top wiring':<14}{per_unit['eel_core']:>9}")
     print(f"  {'total':<14}{total:>9}{TOTAL_BUDGET:>9}{total / TOTAL_BUDGET:>8.2f}")
+    ok = timing_report(out, stat, check, yosys_log, summary, endpoints, fatal=False)
+
+    # the two port paths
+    print()
+    print("Port-to-flop paths")
+    for title, name, text in (("load data to E1 operands", "sta_port_load.txt", load),
+                              ("retry code to commit enables", "sta_port_retry.txt", retry)):
+        row = (out / (name + ".tsv"))
+        if text.startswith("no path found") or not row.is_file():
+            print(f"  {title}: no path found")
+            ok = False
+            continue
+        start, end, slack = row.read_text().strip().split("\t")
+        print(f"  {title}: slack {float(slack):.1f}  {start} -> {end}")
+
+    if not ok:
+        fail("a check failed (see above)")
+
+
+def timing_report(out, stat, check, yosys_log, summary, endpoints, fatal=True):
+    ok = True
 
     # latches and loops
     latches = re.findall(r"^\s+(\d+)\s+(?:[\d.]+\s+)?(DHL\S+|DLL\S+)$", stat, re.M)
@@ -160,22 +191,9 @@ def main():
         count = sum(1 for s, e, sl in failing
                     if (("output" if stage_of(e) == "port" else stage_of(e)), unit_of(e)) == key)
         print(f"  {key[0]:<6} {key[1]:<12} {slack:>8.1f} {count:>6} failing  {start} -> {end}")
-
-    # the two port paths
-    print()
-    print("Port-to-flop paths")
-    for title, name, text in (("load data to E1 operands", "sta_port_load.txt", load),
-                              ("retry code to commit enables", "sta_port_retry.txt", retry)):
-        row = (out / (name + ".tsv"))
-        if text.startswith("no path found") or not row.is_file():
-            print(f"  {title}: no path found")
-            ok = False
-            continue
-        start, end, slack = row.read_text().strip().split("\t")
-        print(f"  {title}: slack {float(slack):.1f}  {start} -> {end}")
-
-    if not ok:
+    if fatal and not ok:
         fail("a check failed (see above)")
+    return ok
 
 
 if __name__ == "__main__":

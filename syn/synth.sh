@@ -4,7 +4,10 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(realpath -m "${1:-$root/build/synth}")
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
-flow_args=(-C "$flow_home" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out/orfs")
+top=${EEL_TOP:-eel_core}
+params=${EEL_PARAMS:-NUM_THREADS 4 NUM_GPRS 32}
+flow_args=(-C "$flow_home" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out/orfs"
+  EEL_TOP="$top" EEL_PARAMS="$params")
 
 # yosys abc hangs on a long TMPDIR
 export TMPDIR=/tmp
@@ -22,9 +25,9 @@ fi
 echo "synth: synthesis took $(($(date +%s) - start)) s"
 
 variant=$(make -s "${flow_args[@]}" print-FLOW_VARIANT | sed -n 's/^FLOW_VARIANT: //p')
-results=$out/orfs/results/asap7/eel_core/$variant
-reports=$out/orfs/reports/asap7/eel_core/$variant
-logs=$out/orfs/logs/asap7/eel_core/$variant
+results=$out/orfs/results/asap7/$top/$variant
+reports=$out/orfs/reports/asap7/$top/$variant
+logs=$out/orfs/logs/asap7/$top/$variant
 wc_libs=$(make -s "${flow_args[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 
 cp "$reports/synth_stat.txt" "$out/synth_stat.txt"
@@ -37,7 +40,7 @@ foreach lib $env(STA_LIBS) {
   read_liberty $lib
 }
 read_verilog $env(STA_NETLIST)
-link_design eel_core
+link_design $env(STA_TOP)
 read_sdc $env(STA_SDC)
 
 set out $env(STA_OUT)
@@ -96,12 +99,14 @@ write_paths $out/sta_endpoints.tsv [find_timing_paths -path_delay max \
 report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} \
   -digits 1 > $out/sta_worst.txt
 
-# the two port-to-flop paths
-report_port_path $out/sta_port_load.txt [rsp_bits 0 63] {u_regfile/.*opnd_o}
-report_port_path $out/sta_port_retry.txt [rsp_bits 64 65] {u_regfile/.*value_q}
+# the two port-to-flop paths of the full core
+if {$env(STA_TOP) eq "eel_core"} {
+  report_port_path $out/sta_port_load.txt [rsp_bits 0 63] {u_regfile/.*opnd_o}
+  report_port_path $out/sta_port_retry.txt [rsp_bits 64 65] {u_regfile/.*value_q}
+}
 TCL
 
-STA_LIBS="$wc_libs" STA_NETLIST="$results/1_2_yosys.v" STA_SDC="$root/syn/constraint.sdc" \
+STA_TOP="$top" STA_LIBS="$wc_libs" STA_NETLIST="$results/1_2_yosys.v" STA_SDC="$root/syn/constraint.sdc" \
   STA_OUT="$out" sta -no_init -no_splash -exit "$out/sta.tcl" >"$out/sta.log" 2>&1 || {
   tail -n 20 "$out/sta.log"
   echo "synth: static timing failed, see $out/sta.log" >&2
@@ -109,5 +114,5 @@ STA_LIBS="$wc_libs" STA_NETLIST="$results/1_2_yosys.v" STA_SDC="$root/syn/constr
 }
 echo "synth: synthesis and timing took $(($(date +%s) - start)) s"
 
-python3 "$root/syn/report.py" "$out" | tee "$out/summary.txt"
+python3 "$root/syn/report.py" "$out" "$top" | tee "$out/summary.txt"
 exit "${PIPESTATUS[0]}"
