@@ -20,10 +20,12 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall rtl/eel_lint.vlt -F $(RTL_F) --top-module $(TOP)
 	$(VERILATOR) --lint-only -Wall rtl/eel_lint.vlt -F $(RTL_F) --top-module $(TOP) -GNUM_THREADS=2 -GNUM_GPRS=16
+	$(VERILATOR) --lint-only -Wall rtl/eel_lint.vlt -F $(RTL_F) --top-module $(TOP) -GTRACE=1
 
 lint-slang:
 	$(SLANG) -q -F $(RTL_F) --top $(TOP) -Werror
 	$(SLANG) -q -F $(RTL_F) --top $(TOP) -Werror -G NUM_THREADS=2 -G NUM_GPRS=16
+	$(SLANG) -q -F $(RTL_F) --top $(TOP) -Werror -G TRACE=1
 
 # elaboration checks
 

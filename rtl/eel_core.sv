@@ -2,7 +2,8 @@ module eel_core
   import eel_pkg::*;
 #(
   parameter int unsigned NUM_THREADS = 4,
-  parameter int unsigned NUM_GPRS = 32
+  parameter int unsigned NUM_GPRS = 32,
+  parameter bit          TRACE = 1'b0
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
@@ -39,17 +40,19 @@ module eel_core
 
   // front end
   logic [MaxThreads-1:0]                head_valid;
-  pkt_t [MaxThreads-1:0]                head_pkt;
+  ppkt_t [MaxThreads-1:0]               head_pkt;
   logic                                 pop_valid;
   tid_t                                 pop_tid;
   logic [MaxThreads-1:0]                fetch_en;
 
   // pipeline
+  ppkt_t                                r_ppkt;
   pkt_t                                 r_pkt;
   pipe_t                                pipe;
   redirect_t                            redirect;
   loop_upd_t                            loop_upd;
   wdec_t                                wdec;
+  wdec_t                                wdec_q;
   kill_t                                abandon;
 
   // thread control
@@ -121,7 +124,9 @@ module eel_core
     .evb_i(evb),
     .run_i(run_loop),
     .vec_sel_i(vec_sel),
-    .vec_ready_o(vec_ready)
+    .vec_ready_o(vec_ready),
+    .r_pkt_i(r_ppkt),
+    .r_pkt_o(r_pkt)
   );
 
   eel_sched #(
@@ -133,10 +138,10 @@ module eel_core
     .head_pkt_i(head_pkt),
     .pop_valid_o(pop_valid),
     .pop_tid_o(pop_tid),
-    .r_pkt_o(r_pkt),
+    .r_pkt_o(r_ppkt),
     .pipe_o(pipe),
     .redirect_i(redirect),
-    .wdec_i(wdec),
+    .wdec_i(wdec_q),
     .wake_i(dmem_wake_i),
     .run_ctl_i(run_ctl),
     .sched_cfg_i(sched_cfg),
@@ -157,7 +162,8 @@ module eel_core
 
   eel_regfile #(
     .NUM_THREADS(NUM_THREADS),
-    .NUM_GPRS(NUM_GPRS)
+    .NUM_GPRS(NUM_GPRS),
+    .TRACE(TRACE)
   ) u_regfile (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -200,7 +206,8 @@ module eel_core
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_du
     eel_du #(
-      .PORT(p)
+      .PORT(p),
+      .TRACE(TRACE)
     ) u_du (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -228,7 +235,8 @@ module eel_core
   end
 
   eel_flow #(
-    .NUM_THREADS(NUM_THREADS)
+    .NUM_THREADS(NUM_THREADS),
+    .TRACE(TRACE)
   ) u_flow (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -247,6 +255,7 @@ module eel_core
     .loop_upd_o(loop_upd),
     .dstat_w_i(dstat_w),
     .wdec_o(wdec),
+    .wdec_q_o(wdec_q),
     .run_ctl_i(run_ctl),
     .pc_wr_valid_i(pc_wr_valid),
     .pc_wr_tid_i(pc_wr_tid),
@@ -305,9 +314,9 @@ module eel_core
     .perf_issue_i(perf_issue),
     .perf_issue_tid_i(perf_issue_tid),
     .perf_empty_i(perf_empty),
-    .perf_park_i(wdec.valid & wdec.park),
+    .perf_park_i(wdec_q.valid & wdec_q.park),
     .perf_macs_i(perf_macs),
-    .perf_macs_commit_i(wdec.valid & wdec.commit)
+    .perf_macs_commit_i(wdec_q.valid & wdec_q.commit)
   );
 
 endmodule

@@ -295,6 +295,55 @@ package eel_pkg;
     logic        is_trap;
   } pkt_t;
 
+  // one slot of a pre-decoded packet: the slot's word and its register-file
+  // read operands, extracted at queue entry so that R can start the read at once
+  typedef struct packed {
+    logic        valid;
+    logic        sub;
+    logic [31:0] word;
+    reg_ref_t    a;
+    reg_ref_t    b;
+    reg_ref_t    c;
+  } pslot_t;
+
+  // pre-decoded packet, as queued by eel_fetch and issued by eel_sched; the
+  // opcode decode into pkt_t runs in R
+  typedef struct packed {
+    logic [31:0] pc;
+    logic [31:0] seq_pc;
+    logic [31:0] next_pc;
+    logic [1:0]  loop_end;
+    logic [1:0]  loop_back;
+    logic        fetch_err;
+    logic        illegal;
+    logic        mwr;
+    logic        dbg;
+    logic        irq;
+    logic        dbg_write;
+    logic        dbg_cr;
+    logic [4:0]  dbg_num;
+    pslot_t [NumSlots-1:0] slot;
+    reg_mask_t   rd_mask;
+    reg_mask_t   wr_short;
+    reg_mask_t   wr_long;
+    logic [NumPreds-1:0] prd_mask;
+    logic [NumPreds-1:0] pwr_short;
+    logic [NumPreds-1:0] pwr_long;
+    logic        usr_rd;
+    logic        usr_wr;
+    logic        hist_rd;
+    logic        hist_wr;
+    logic        cr_rd;
+    logic        cr_wr;
+    logic        has_mem;
+    logic        has_store;
+    logic        has_memop;
+    logic        has_flow;
+    logic [1:0]  flow_slot;
+    logic        is_wait;
+    logic        is_trap;
+  } ppkt_t;
+
   // stage occupancy, owned by eel_sched
   typedef struct packed {
     logic valid;

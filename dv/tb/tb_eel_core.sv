@@ -149,7 +149,8 @@ module tb_eel_core
 
   eel_core #(
       .NUM_THREADS(NUM_THREADS),
-      .NUM_GPRS   (NUM_GPRS)
+      .NUM_GPRS   (NUM_GPRS),
+      .TRACE      (1'b1)
   ) u_core (
       .clk_i          (clk),
       .rst_ni         (rst_n),

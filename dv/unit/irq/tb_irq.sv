@@ -46,7 +46,9 @@ module tb_irq
   int unsigned dretry = 0;
   int unsigned iretry = 0;
 
-  eel_core u_core (
+  eel_core #(
+      .TRACE(1'b1)
+  ) u_core (
     .clk_i(clk),
     .rst_ni(rst_n),
     .imem_req_o(imem_req),
