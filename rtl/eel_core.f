@@ -2,6 +2,7 @@
 eel_pkg.sv
 // fetch
 eel_decode_slot.sv
+eel_predecode.sv
 eel_decode.sv
 eel_fetch_thread.sv
 eel_fetch.sv

@@ -4,282 +4,163 @@ module eel_decode
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                      valid_i,
-    input logic [NumSlots-1:0][31:0] words_i,
-    input logic [         2:0]       nwords_i,
-    input logic                      bad_parse_i,
-    input logic                      fetch_err_i,
-    input logic [        31:0]       pc_i,
-    input logic [        31:0]       seq_pc_i,
-    input logic [        31:0]       next_pc_i,
-    input logic [         1:0]       loop_end_i,
-    input logic [         1:0]       loop_back_i,
-
-    output pkt_t pkt_o
+    input  ppkt_t pkt_i,
+    output pkt_t  pkt_o
 );
 
   `include "eel_assert.svh"
 
   localparam int unsigned NumCrs = 19;
 
-  // control registers whose writes reach eel_flow or SCHED at commit
-  localparam logic [NumCrs-1:0] FlowCrMask = 19'b011_1111_0000_0000_1111;
+  // the slot words hold data, not instructions, in a debug or entry micro-op
+  logic op_pkt;
 
-  function automatic reg_mask_t ref_mask(input reg_ref_t r);
-    reg_mask_t m;
-    m = '0;
-    if (r.en) begin
-      m[r.id] = 1'b1;
-      if (r.pair) m[r.id+1] = 1'b1;
-    end
-    return m;
-  endfunction
+  assign op_pkt = pkt_i.dbg || pkt_i.irq;
 
-  function automatic logic [NumPreds-1:0] pbit(input logic [1:0] p);
-    logic [NumPreds-1:0] m;
-    m = '0;
-    m[p] = 1'b1;
-    return m;
-  endfunction
-
-  typedef logic [NumCrs-1:0] cr_mask_t;
-
-  // slot assignment
-  logic        duplex;
-  logic [ 2:0] nslots;
-  logic [ 1:0] last_parse;
-  logic [13:0] sub_lo;
-  logic [13:0] sub_hi;
-
-  assign last_parse = words_i[2'(nwords_i-3'd1)][31:30];
-  assign sub_lo = words_i[2'(nwords_i-3'd1)][13:0];
-  assign sub_hi = words_i[2'(nwords_i-3'd1)][29:16];
-  assign duplex = (last_parse == 2'b00);
-  assign nslots = nwords_i + {2'd0, duplex};
-
-  uop_t     [NumSlots-1:0]               slot_uop;
-  logic     [NumSlots-1:0]               slot_ill;
-  cr_mask_t [NumSlots-1:0]               slot_cr_wr;
-  logic     [NumSlots-1:0]               slot_cr_rd;
-  logic     [NumSlots-1:0][NumPreds-1:0] slot_prd;
-  logic     [NumSlots-1:0][NumPreds-1:0] slot_pwr_all;
-  logic     [NumSlots-1:0]               slot_usr_rd;
-  logic     [NumSlots-1:0]               slot_usr_tfr;
-  logic     [NumSlots-1:0]               slot_hist_rd;
-  logic     [NumSlots-1:0]               slot_cs_rd;
+  uop_t [NumSlots-1:0] slot_uop;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
-    logic        word_valid;
-    logic        sub_valid;
-    logic [27:0] word;
-    logic [13:0] sub;
-    int          k;
+    logic word_valid;
+    logic sub_valid;
 
-    assign k = s + int'(nslots) - NumSlots;
-    assign sub_valid = duplex && s >= SlotD0;
-    assign word_valid = !sub_valid && k >= 0 && k < NumSlots;
-    assign word = words_i[k[1:0]][27:0];
-    assign sub = (s == SlotD0) ? sub_lo : sub_hi;
+    assign word_valid = pkt_i.slot[s].valid && !pkt_i.slot[s].sub && !op_pkt;
+    assign sub_valid  = pkt_i.slot[s].valid && pkt_i.slot[s].sub && !op_pkt;
+
+    // only the operation fields are used, the checks and summary were made at queue entry
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                ill;
+    logic [  NumCrs-1:0] cr_wr;
+    logic                cr_rd;
+    logic [NumPreds-1:0] prd;
+    logic [NumPreds-1:0] pwr_all;
+    logic                usr_rd;
+    logic                usr_tfr;
+    logic                hist_rd;
+    logic                cs_rd;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     eel_decode_slot u_slot (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .valid_i(valid_i),
+        .valid_i(pkt_i.slot[s].valid),
         .word_valid_i(word_valid),
-        .word_i(word),
+        .word_i(pkt_i.slot[s].word[27:0]),
         .sub_valid_i(sub_valid),
-        .sub_i(sub),
+        .sub_i(pkt_i.slot[s].word[13:0]),
         .uop_o(slot_uop[s]),
-        .ill_o(slot_ill[s]),
-        .cr_wr_o(slot_cr_wr[s]),
-        .cr_rd_o(slot_cr_rd[s]),
-        .prd_o(slot_prd[s]),
-        .pwr_all_o(slot_pwr_all[s]),
-        .usr_rd_o(slot_usr_rd[s]),
-        .usr_tfr_o(slot_usr_tfr[s]),
-        .hist_rd_o(slot_hist_rd[s]),
-        .cs_rd_o(slot_cs_rd[s])
+        .ill_o(ill),
+        .cr_wr_o(cr_wr),
+        .cr_rd_o(cr_rd),
+        .prd_o(prd),
+        .pwr_all_o(pwr_all),
+        .usr_rd_o(usr_rd),
+        .usr_tfr_o(usr_tfr),
+        .hist_rd_o(hist_rd),
+        .cs_rd_o(cs_rd)
     );
   end
 
-  // packet checks and summary
-  logic                ill_pkt;
-  logic [NumPreds-1:0] new_used;
-  logic [NumPreds-1:0] new_made;
-  logic [NumPreds-1:0] new_maybe;
-  pkt_t                pkt;
+  // debug access in X0
+  // A register write is a movi. Other accesses are a tfrrc or tfrcr, where a
+  // general register is read through the M0 case of tfrrc and a written value
+  // comes in imm with b_imm set.
+  uop_t dbg_uop;
 
   always_comb begin
-    reg_mask_t gpr_acc;
-    reg_mask_t gpr_dup;
-    logic [NumPreds-1:0] pred_acc;
-    logic [NumPreds-1:0] pred_dup;
-    cr_mask_t cr_acc;
-    cr_mask_t cr_dup;
-    cr_mask_t cr_mark;
-    reg_mask_t wm;
-    logic [NumPreds-1:0] pm;
-    logic [2:0] nflow;
-    logic [2:0] nmem;
-    logic any_memop;
-    logic any_sat;
-    logic any_usr_tfr;
-    uop_t u;
+    reg_id_t id;
+    logic    reg_cr;
 
-    gpr_acc = '0;
-    gpr_dup = '0;
-    pred_acc = '0;
-    pred_dup = '0;
-    cr_acc = '0;
-    cr_dup = '0;
-    nflow = '0;
-    nmem = '0;
-    any_memop = 1'b0;
-    any_sat = 1'b0;
-    any_usr_tfr = 1'b0;
-    new_used = '0;
-    new_made = '0;
-    new_maybe = '0;
-    ill_pkt = bad_parse_i || (duplex && nwords_i > 3'd3);
-
-    pkt = '0;
-    pkt.pc = pc_i;
-    pkt.seq_pc = seq_pc_i;
-    pkt.next_pc = next_pc_i;
-    pkt.loop_end = loop_end_i;
-    pkt.loop_back = loop_back_i;
-
-    // a loop-end mark writes the count of its level
-    cr_mark = '0;
-    cr_mark[CR_LC0] = loop_end_i[0];
-    cr_mark[CR_LC1] = loop_end_i[1];
-    cr_acc = cr_mark;
-
-    for (int s = 0; s < NumSlots; s++) begin
-      u = slot_uop[s];
-      pkt.uop[s] = u;
-      if (slot_ill[s]) ill_pkt = 1'b1;
-
-      // slot classes
-      if (u.cls == UC_MEM && s < SlotD0) ill_pkt = 1'b1;
-      if (u.cls == UC_XU && s >= SlotD0) ill_pkt = 1'b1;
-
-      // register writes, base update counted apart from the destination
-      wm = ref_mask(u.d);
-      if ((gpr_acc & wm) != '0) gpr_dup = gpr_dup | (gpr_acc & wm);
-      gpr_acc = gpr_acc | wm;
-      if (u.d_long) pkt.wr_long = pkt.wr_long | wm;
-      else pkt.wr_short = pkt.wr_short | wm;
-      wm = ref_mask(u.base_upd);
-      gpr_dup = gpr_dup | (gpr_acc & wm);
-      gpr_acc = gpr_acc | wm;
-      pkt.wr_short = pkt.wr_short | wm;
-
-      // predicate writes
-      pm = slot_pwr_all[s] | (u.pd_en ? pbit(u.pd) : '0);
-      pred_dup = pred_dup | (pred_acc & pm);
-      pred_acc = pred_acc | pm;
-      if (u.pd_long) pkt.pwr_long = pkt.pwr_long | pm;
-      else pkt.pwr_short = pkt.pwr_short | pm;
-
-      // control register writes
-      cr_dup = cr_dup | (cr_acc & slot_cr_wr[s]);
-      cr_acc = cr_acc | slot_cr_wr[s];
-
-      // reads
-      pkt.rd_mask = pkt.rd_mask | ref_mask(u.a) | ref_mask(u.b) | ref_mask(u.c);
-      if (slot_cs_rd[s] && !u.mem.msel) pkt.rd_mask[IdCs0] = 1'b1;
-      if (slot_cs_rd[s] && u.mem.msel) pkt.rd_mask[IdCs1] = 1'b1;
-      pkt.prd_mask = pkt.prd_mask | slot_prd[s];
-      if (u.cond.en && !u.cond.is_new) pkt.prd_mask = pkt.prd_mask | pbit(u.cond.pred);
-      if (u.cond.en && u.cond.is_new) new_used = new_used | pbit(u.cond.pred);
-      if (u.pd_en && !u.pd_long &&
-          ((u.cls == UC_ALU && u.op inside {ALU_CMPEQ, ALU_CMPGT, ALU_CMPGTU}) ||
-           (u.cls == UC_FLOW && u.fl.op == FL_CMPJ))) begin
-        new_made = new_made | pbit(u.pd);
-        if (u.cond.en) new_maybe = new_maybe | pbit(u.pd);
+    reg_cr = 1'b1;
+    unique case (pkt_i.dbg_num)
+      CR_M0:   id = IdM0;
+      CR_M1:   id = IdM1;
+      CR_CS0:  id = IdCs0;
+      CR_CS1:  id = IdCs1;
+      default: begin
+        id = reg_id_t'(pkt_i.dbg_num);
+        reg_cr = 1'b0;
       end
-      pkt.usr_rd  = pkt.usr_rd | slot_usr_rd[s];
-      pkt.hist_rd = pkt.hist_rd | slot_hist_rd[s];
-      pkt.cr_rd   = pkt.cr_rd | slot_cr_rd[s];
-
-      // class counts
-      if (u.cls == UC_FLOW) begin
-        nflow = nflow + 3'd1;
-        pkt.has_flow = 1'b1;
-        pkt.flow_slot = 2'(s);
-        pkt.is_wait = (u.fl.op == FL_WAIT);
-        pkt.is_trap = (u.fl.op == FL_TRAP);
-      end
-      if (u.cls == UC_MEM) begin
-        nmem = nmem + 3'd1;
-        pkt.has_mem = 1'b1;
-        if (u.mem.store) pkt.has_store = 1'b1;
-        if (u.mem.memop) begin
-          pkt.has_memop = 1'b1;
-          any_memop = 1'b1;
-        end
-      end
-      if (u.usr_wr) any_sat = 1'b1;
-      if (slot_usr_tfr[s]) any_usr_tfr = 1'b1;
+    endcase
+    if (!pkt_i.dbg_cr) begin
+      id = reg_id_t'(pkt_i.dbg_num);
     end
 
-    pkt.usr_wr  = any_sat | any_usr_tfr;
-    pkt.hist_wr = cr_acc[CR_HIST];
-    pkt.cr_wr   = ((cr_acc & FlowCrMask) != '0);
-
-    if (gpr_dup != '0 || pred_dup != '0 || cr_dup != '0) ill_pkt = 1'b1;
-    if (any_sat && any_usr_tfr) ill_pkt = 1'b1;
-    if (nflow > 3'd1) ill_pkt = 1'b1;
-    if (any_memop && nmem > 3'd1) ill_pkt = 1'b1;
-    if ((new_used & ~new_made) != '0) ill_pkt = 1'b1;
-
-    // a .new read of a conditional compare falls back to the predicate before the packet
-    pkt.prd_mask  = pkt.prd_mask | (new_used & new_maybe);
-
-    // faulting packets carry no work, only their addresses and loop prediction
-    pkt.fetch_err = fetch_err_i;
-    pkt.illegal   = ill_pkt && !fetch_err_i;
-    if (ill_pkt || fetch_err_i) begin
-      pkt.uop = '0;
-      pkt.rd_mask = '0;
-      pkt.wr_short = '0;
-      pkt.wr_long = '0;
-      pkt.prd_mask = '0;
-      pkt.pwr_short = '0;
-      pkt.pwr_long = '0;
-      pkt.usr_rd = 1'b0;
-      pkt.usr_wr = 1'b0;
-      pkt.hist_rd = 1'b0;
-      pkt.hist_wr = 1'b0;
-      pkt.cr_rd = 1'b0;
-      pkt.cr_wr = 1'b0;
-      pkt.has_mem = 1'b0;
-      pkt.has_store = 1'b0;
-      pkt.has_memop = 1'b0;
-      pkt.has_flow = 1'b0;
-      pkt.flow_slot = '0;
-      pkt.is_wait = 1'b0;
-      pkt.is_trap = 1'b0;
+    dbg_uop = '0;
+    dbg_uop.imm = pkt_i.slot[SlotX0].word;
+    if (pkt_i.dbg_write && !pkt_i.dbg_cr) begin
+      dbg_uop.cls = UC_ALU;
+      dbg_uop.op = 6'(ALU_MOVI);
+      dbg_uop.d = '{en: 1'b1, pair: 1'b0, id: id};
+    end else begin
+      dbg_uop.cls = UC_FLOW;
+      dbg_uop.fl.op = pkt_i.dbg_write ? FL_TFRCR : FL_TFRRC;
+      dbg_uop.fl.cr = pkt_i.dbg_cr ? pkt_i.dbg_num : 5'(CR_M0);
+      if (pkt_i.dbg_write) begin
+        dbg_uop.b_imm = 1'b1;
+        dbg_uop.d = '{en: reg_cr, pair: 1'b0, id: id};
+      end
     end
   end
 
-  assign pkt_o = pkt;
+  // packet
+  always_comb begin
+    pkt_o = '0;
+    pkt_o.pc = pkt_i.pc;
+    pkt_o.seq_pc = pkt_i.seq_pc;
+    pkt_o.next_pc = pkt_i.next_pc;
+    pkt_o.loop_end = pkt_i.loop_end;
+    pkt_o.loop_back = pkt_i.loop_back;
+    pkt_o.fetch_err = pkt_i.fetch_err;
+    pkt_o.illegal = pkt_i.illegal;
+    pkt_o.mwr = pkt_i.mwr;
+    pkt_o.dbg = pkt_i.dbg;
+    pkt_o.irq = pkt_i.irq;
 
-  // invariants of a legal packet
-  `EEL_ASSERT(DecNwordsRange, valid_i |-> (nwords_i >= 3'd1 && nwords_i <= 3'd4))
-  `EEL_ASSERT(
-      DecOneFlow,
-      valid_i && !pkt.illegal && !pkt.fetch_err |-> ($countones
-      ({pkt.uop[0].cls == UC_FLOW, pkt.uop[1].cls == UC_FLOW, pkt.uop[2].cls == UC_FLOW, pkt.uop[3].cls == UC_FLOW}
-          ) <= 1))
-  `EEL_ASSERT(DecMemSlots,
-              valid_i |-> (pkt.uop[SlotX0].cls != UC_MEM && pkt.uop[SlotX1].cls != UC_MEM))
-  `EEL_ASSERT(DecXuSlots,
-              valid_i |-> (pkt.uop[SlotD0].cls != UC_XU && pkt.uop[SlotD1].cls != UC_XU))
-  `EEL_ASSERT(DecNoOverlap, valid_i && !pkt.illegal |-> ((pkt.wr_short & pkt.wr_long) == '0))
-  `EEL_ASSERT(
-      DecFaultEmpty,
-      valid_i && (pkt.illegal || pkt.fetch_err) |-> (pkt.rd_mask == '0 && pkt.wr_short == '0 && pkt.wr_long == '0 && !pkt.has_mem))
+    for (int s = 0; s < NumSlots; s++) begin
+      pkt_o.uop[s] = slot_uop[s];
+    end
+    if (pkt_i.dbg) begin
+      pkt_o.uop[SlotX0] = dbg_uop;
+    end
+    if (pkt_i.irq) begin
+      pkt_o.uop[SlotX0].imm[IrqLineW-1:0] = pkt_i.slot[SlotX0].word[IrqLineW-1:0];
+    end
+
+    // register read selects come straight from the R-stage register
+    for (int s = 0; s < NumSlots; s++) begin
+      pkt_o.uop[s].a = pkt_i.slot[s].a;
+      pkt_o.uop[s].b = pkt_i.slot[s].b;
+      pkt_o.uop[s].c = pkt_i.slot[s].c;
+    end
+
+    pkt_o.rd_mask = pkt_i.rd_mask;
+    pkt_o.wr_short = pkt_i.wr_short;
+    pkt_o.wr_long = pkt_i.wr_long;
+    pkt_o.prd_mask = pkt_i.prd_mask;
+    pkt_o.pwr_short = pkt_i.pwr_short;
+    pkt_o.pwr_long = pkt_i.pwr_long;
+    pkt_o.usr_rd = pkt_i.usr_rd;
+    pkt_o.usr_wr = pkt_i.usr_wr;
+    pkt_o.hist_rd = pkt_i.hist_rd;
+    pkt_o.hist_wr = pkt_i.hist_wr;
+    pkt_o.cr_rd = pkt_i.cr_rd;
+    pkt_o.cr_wr = pkt_i.cr_wr;
+    pkt_o.has_mem = pkt_i.has_mem;
+    pkt_o.has_store = pkt_i.has_store;
+    pkt_o.has_memop = pkt_i.has_memop;
+    pkt_o.has_flow = pkt_i.has_flow;
+    pkt_o.flow_slot = pkt_i.flow_slot;
+    pkt_o.is_wait = pkt_i.is_wait;
+    pkt_o.is_trap = pkt_i.is_trap;
+  end
+
+  `EEL_ASSERT(DecOneOp, !(pkt_i.dbg && pkt_i.irq))
+  `EEL_ASSERT(DecOpNoSlots, op_pkt |-> pkt_i.slot[0].valid == 1'b0 && pkt_i.slot[1].valid == 1'b0 &&
+              pkt_i.slot[2].valid == 1'b0 && pkt_i.slot[3].valid == 1'b0)
+  `EEL_ASSERT(DecFaultNoSlots, pkt_i.illegal || pkt_i.fetch_err |-> pkt_i.slot[0].valid == 1'b0 &&
+              pkt_i.slot[1].valid == 1'b0 && pkt_i.slot[2].valid == 1'b0 &&
+              pkt_i.slot[3].valid == 1'b0)
+  `EEL_ASSERT(DecMemSlots, pkt_o.uop[SlotX0].cls != UC_MEM && pkt_o.uop[SlotX1].cls != UC_MEM)
+  `EEL_ASSERT(DecXuSlots, pkt_o.uop[SlotD0].cls != UC_XU && pkt_o.uop[SlotD1].cls != UC_XU)
 
 endmodule

@@ -14,15 +14,18 @@ module eel_fetch
     input logic       [MaxThreads-1:0] fetch_en_i,
     input sched_cfg_t                  sched_cfg_i,
 
-    input  logic                  pop_valid_i,
-    input  tid_t                  pop_tid_i,
-    output logic [MaxThreads-1:0] head_valid_o,
-    output pkt_t [MaxThreads-1:0] head_pkt_o,
+    input  logic                   pop_valid_i,
+    input  tid_t                   pop_tid_i,
+    output logic  [MaxThreads-1:0] head_valid_o,
+    output ppkt_t [MaxThreads-1:0] head_pkt_o,
 
-    input  logic [MaxThreads-1:0][     31:0] evb_i = '0,
-    input  logic [MaxThreads-1:0][3:0][31:0] run_i = '0,
-    input  logic [MaxThreads-1:0]            vec_sel_i = '0,
-    output logic                             vec_ready_o
+    input  logic [MaxThreads-1:0][     31:0] evb_i,
+    input  logic [MaxThreads-1:0][3:0][31:0] run_i,
+    input  logic [MaxThreads-1:0]            vec_sel_i,
+    output logic                             vec_ready_o,
+
+    input  ppkt_t r_pkt_i,
+    output pkt_t  r_pkt_o
 );
 
   `include "eel_assert.svh"
@@ -74,8 +77,8 @@ module eel_fetch
   // packet buffers, two per thread
   logic    [MaxThreads-1:0]                     head_v_q;
   logic    [MaxThreads-1:0]                     next_v_q;
-  pkt_t    [MaxThreads-1:0]                     head_q;
-  pkt_t    [MaxThreads-1:0]                     next_q;
+  ppkt_t   [MaxThreads-1:0]                     head_q;
+  ppkt_t   [MaxThreads-1:0]                     next_q;
 
   // interrupt vector buffer of the reserved thread
   logic                                         vb_stale;
@@ -89,15 +92,13 @@ module eel_fetch
   logic    [     LineW-1:0]                     vb_line_q;
   logic                                         vb_v_q;
   logic                                         vb_usable_q;
-  pkt_t                                         vb_pkt_q;
+  ppkt_t                                        vb_pkt_q;
   logic    [  NumSlots-1:0][        31:0]       vb_words;
   logic    [           2:0]                     vb_nwords;
   logic                                         vb_bad_parse;
   logic    [           1:0]                     vb_marks;
-  // only the operation and control register number are checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  flow_uop_t                                    vb_dec_flow;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [           3:0]                     vb_flow_op;
+  logic    [           4:0]                     vb_flow_cr;
 
   // decode stage register
   logic                                         s2_valid_q;
@@ -315,11 +316,11 @@ module eel_fetch
     end
   end
 
-  // packet decoder
-  pkt_t dec_pkt;
-  logic dec_wr;
+  // pre-decoder
+  ppkt_t dec_pkt;
+  logic  dec_wr;
 
-  eel_decode u_decode (
+  eel_predecode u_predecode (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .valid_i(s2_valid_q),
@@ -426,7 +427,8 @@ module eel_fetch
     return loop_end == '0 && !(has_flow && (op == FL_LOOP || (op == FL_TFRCR && cr <= CR_LC1)));
   endfunction
 
-  assign vb_dec_flow = dec_pkt.uop[dec_pkt.flow_slot].fl;
+  assign vb_flow_op = dec_pkt.slot[dec_pkt.flow_slot].word[25:22];
+  assign vb_flow_cr = dec_pkt.slot[dec_pkt.flow_slot].word[21:17];
 
   // vector buffer
   logic [31:0] vb_target;
@@ -466,14 +468,22 @@ module eel_fetch
       end
       if (s2_valid_q && s2_vec_q) begin
         vb_v_q      <= 1'b1;
-        vb_usable_q <= loop_free(dec_pkt.loop_end, dec_pkt.has_flow, vb_dec_flow.op,
-                                 vb_dec_flow.cr);
+        vb_usable_q <= loop_free(dec_pkt.loop_end, dec_pkt.has_flow,
+                                 flow_op_e'(vb_flow_op), vb_flow_cr);
         vb_pkt_q    <= dec_pkt;
       end else if (vec_pop != '0) begin
         vb_v_q <= 1'b0;
       end
     end
   end
+
+  // R-stage opcode decoder
+  eel_decode u_decode (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .pkt_i(r_pkt_i),
+      .pkt_o(r_pkt_o)
+  );
 
   // protocol and queue checks
   `EEL_ASSERT(FeRspTiming, imem_rsp_i.valid == flight2_q.sent)

@@ -3,8 +3,8 @@ BUILD ?= $(ROOT)/build/fetch
 VERILATOR ?= verilator
 SEEDS ?= 1 2 3
 
-RTL := $(ROOT)/rtl/eel_pkg.sv $(ROOT)/rtl/eel_decode_slot.sv $(ROOT)/rtl/eel_decode.sv $(ROOT)/rtl/eel_fetch_thread.sv \
-  $(ROOT)/rtl/eel_fetch.sv
+RTL := $(ROOT)/rtl/eel_pkg.sv $(ROOT)/rtl/eel_decode_slot.sv $(ROOT)/rtl/eel_predecode.sv \
+  $(ROOT)/rtl/eel_decode.sv $(ROOT)/rtl/eel_fetch_thread.sv $(ROOT)/rtl/eel_fetch.sv
 VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -I$(ROOT)/rtl \
   $(ROOT)/rtl/eel_lint.vlt
 

@@ -15,7 +15,10 @@ module tb_decode;
   int                         checks = 0;
   string                      name;
 
-  eel_decode u_dut (
+  ppkt_t                      ppkt;
+
+  // queue-entry pre-decode followed by the R-stage decode, as in the core
+  eel_predecode u_predecode (
       .clk_i(clk),
       .rst_ni(rst_n),
       .valid_i(valid),
@@ -28,7 +31,25 @@ module tb_decode;
       .next_pc_i(32'h0000_1000 + 32'(nwords) * 4),
       .loop_end_i(loop_end),
       .loop_back_i(2'b00),
+      .pkt_o(ppkt)
+  );
+
+  eel_decode u_decode (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .pkt_i(ppkt),
       .pkt_o(pkt)
+  );
+
+  // R decoder alone, for the micro-ops that eel_sched builds
+  ppkt_t                      op_ppkt;
+  pkt_t                       op_pkt;
+
+  eel_decode u_op_decode (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .pkt_i(op_ppkt),
+      .pkt_o(op_pkt)
   );
 
   always #5 clk = ~clk;
@@ -165,6 +186,7 @@ module tb_decode;
     bad_parse = 1'b0;
     fetch_err = 1'b0;
     loop_end = '0;
+    op_ppkt = '0;
     repeat (2) @(posedge clk);
     rst_n = 1'b1;
 
@@ -849,6 +871,128 @@ module tb_decode;
     chk("illegal", 64'(pkt.illegal), 0);
     chk("cls3", 64'(pkt.uop[3].cls), UC_NOP);
     chk("wr_short", 64'(pkt.wr_short), 0);
+
+    // pre-decoded slots: words in slot order, register operands extracted
+    name = "slot words";
+    put('{xu(0, 12, 4, 6, 0), alu_r(1, 8, 1, 2, 0), mem_a(4, 1, 10, 3, 0)});
+    legal();
+    chk("valid", 64'({ppkt.slot[3].valid, ppkt.slot[2].valid, ppkt.slot[1].valid,
+                      ppkt.slot[0].valid}), 4'b1110);
+    chk("word1", 64'(ppkt.slot[1].word), 64'({2'b01, xu(0, 12, 4, 6, 0)}));
+    chk("word3", 64'(ppkt.slot[3].word), 64'({2'b10, mem_a(4, 1, 10, 3, 0)}));
+    chk("sub", 64'({ppkt.slot[3].sub, ppkt.slot[2].sub}), 0);
+    chk_ref("slot1.a", ppkt.slot[1].a, 1, 1, 4);
+    chk_ref("slot1.b", ppkt.slot[1].b, 1, 1, 6);
+    chk_ref("slot3.a", ppkt.slot[3].a, 1, 0, 3);
+    chk_ref("slot3.c", ppkt.slot[3].c, 0, 0, 0);
+    chk("wr_short", 64'(pkt.wr_short), regs('{3, 8}));
+    chk("wr_long", 64'(pkt.wr_long), regs('{10, 12, 13}));
+    name = "duplex slots";
+    put_duplex('{alu_r(1, 9, 1, 2, 0)}, sub(4, (5 << 8) | 3), sub(1, (2 << 8) | (4 << 5) | 1));
+    legal();
+    chk("sub", 64'({ppkt.slot[3].sub, ppkt.slot[2].sub}), 2'b11);
+    chk("word2", 64'(ppkt.slot[2].word), 64'(sub(1, (2 << 8) | (4 << 5) | 1)));
+    chk("word3", 64'(ppkt.slot[3].word), 64'(sub(4, (5 << 8) | 3)));
+    chk_ref("slot2.a", ppkt.slot[2].a, 1, 0, 4);
+    chk_ref("slot2.c", ppkt.slot[2].c, 1, 0, 2);
+    chk_ref("slot3.a", ppkt.slot[3].a, 1, 0, 5);
+    chk("cls2", 64'(pkt.uop[2].cls), UC_MEM);
+    chk("store2", 64'(pkt.uop[2].mem.store), 1);
+    chk("imm2", 64'(pkt.uop[2].imm), 4);
+    chk("op3", 64'(pkt.uop[3].op), ALU_ADD);
+    chk("imm3", 64'(pkt.uop[3].imm), 3);
+    chk("cls1", 64'(pkt.uop[1].cls), UC_ALU);
+
+    // micro-ops of the scheduler, decoded in R
+    op_ppkt = '0;
+    op_ppkt.irq = 1'b1;
+    op_ppkt.slot[0].word = 32'd19;
+    #1;
+    name = "entry micro-op";
+    chk("irq", 64'(op_pkt.irq), 1);
+    chk("imm", 64'(op_pkt.uop[0].imm), 19);
+    for (int s = 0; s < NumSlots; s++) chk($sformatf("uop%0d.cls", s), 64'(op_pkt.uop[s].cls), 0);
+
+    op_ppkt = '0;
+    op_ppkt.dbg = 1'b1;
+    op_ppkt.dbg_write = 1'b1;
+    op_ppkt.dbg_num = 5'd7;
+    op_ppkt.slot[0].word = 32'hdead_beef;
+    op_ppkt.wr_short[7] = 1'b1;
+    #1;
+    name = "debug register write";
+    chk("dbg", 64'(op_pkt.dbg), 1);
+    chk("cls", 64'(op_pkt.uop[0].cls), UC_ALU);
+    chk("op", 64'(op_pkt.uop[0].op), ALU_MOVI);
+    chk("imm", 64'(op_pkt.uop[0].imm), 32'hdead_beef);
+    chk_ref("d", op_pkt.uop[0].d, 1, 0, 7);
+    chk("wr_short", 64'(op_pkt.wr_short), regs('{7}));
+    for (int s = 1; s < NumSlots; s++) chk($sformatf("uop%0d.cls", s), 64'(op_pkt.uop[s].cls), 0);
+
+    op_ppkt.dbg_cr = 1'b1;
+    op_ppkt.dbg_num = CR_M1;
+    op_ppkt.wr_short = '0;
+    op_ppkt.wr_short[IdM1] = 1'b1;
+    op_ppkt.cr_wr = 1'b1;
+    #1;
+    name = "debug write of M1";
+    chk("cls", 64'(op_pkt.uop[0].cls), UC_FLOW);
+    chk("fl.op", 64'(op_pkt.uop[0].fl.op), FL_TFRCR);
+    chk("fl.cr", 64'(op_pkt.uop[0].fl.cr), CR_M1);
+    chk("b_imm", 64'(op_pkt.uop[0].b_imm), 1);
+    chk_ref("d", op_pkt.uop[0].d, 1, 0, IdM1);
+    chk("cr_wr", 64'(op_pkt.cr_wr), 1);
+
+    op_ppkt.dbg_num = CR_USR;
+    #1;
+    name = "debug write of USR";
+    chk("fl.op", 64'(op_pkt.uop[0].fl.op), FL_TFRCR);
+    chk("fl.cr", 64'(op_pkt.uop[0].fl.cr), CR_USR);
+    chk_ref("d", op_pkt.uop[0].d, 0, 0, 0);
+
+    op_ppkt = '0;
+    op_ppkt.dbg = 1'b1;
+    op_ppkt.dbg_num = 5'd12;
+    op_ppkt.slot[0].a = '{en: 1'b1, pair: 1'b0, id: 6'd12};
+    op_ppkt.rd_mask[12] = 1'b1;
+    op_ppkt.cr_rd = 1'b1;
+    #1;
+    name = "debug register read";
+    chk("cls", 64'(op_pkt.uop[0].cls), UC_FLOW);
+    chk("fl.op", 64'(op_pkt.uop[0].fl.op), FL_TFRRC);
+    chk("fl.cr", 64'(op_pkt.uop[0].fl.cr), CR_M0);
+    chk_ref("a", op_pkt.uop[0].a, 1, 0, 12);
+    chk_ref("d", op_pkt.uop[0].d, 0, 0, 0);
+    chk("rd_mask", 64'(op_pkt.rd_mask), regs('{12}));
+
+    op_ppkt.dbg_cr = 1'b1;
+    op_ppkt.dbg_num = CR_STATUS;
+    op_ppkt.slot[0].a = '0;
+    op_ppkt.rd_mask = '0;
+    #1;
+    name = "debug read of STATUS";
+    chk("fl.op", 64'(op_pkt.uop[0].fl.op), FL_TFRRC);
+    chk("fl.cr", 64'(op_pkt.uop[0].fl.cr), CR_STATUS);
+    chk_ref("a", op_pkt.uop[0].a, 0, 0, 0);
+
+    // write micro-op: the memop slot is decoded as usual
+    op_ppkt = '0;
+    op_ppkt.mwr = 1'b1;
+    op_ppkt.slot[SlotD1].valid = 1'b1;
+    op_ppkt.slot[SlotD1].word = {2'b10, memop(1, 2, 0, 5, 3, 7)};
+    op_ppkt.slot[SlotD1].a = '{en: 1'b1, pair: 1'b0, id: 6'd5};
+    op_ppkt.slot[SlotD1].c = '{en: 1'b1, pair: 1'b0, id: 6'd7};
+    #1;
+    name = "write micro-op";
+    chk("mwr", 64'(op_pkt.mwr), 1);
+    chk("cls3", 64'(op_pkt.uop[SlotD1].cls), UC_MEM);
+    chk("memop", 64'(op_pkt.uop[SlotD1].mem.memop), 1);
+    chk("mop", 64'(op_pkt.uop[SlotD1].mem.mop), 1);
+    chk("imm", 64'(op_pkt.uop[SlotD1].imm), 12);
+    chk_ref("a", op_pkt.uop[SlotD1].a, 1, 0, 5);
+    chk_ref("c", op_pkt.uop[SlotD1].c, 1, 0, 7);
+    chk("rd_mask", 64'(op_pkt.rd_mask), 0);
+    chk("cls2", 64'(op_pkt.uop[SlotD0].cls), UC_NOP);
 
     valid = 1'b0;
     @(posedge clk);

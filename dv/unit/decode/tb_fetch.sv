@@ -16,9 +16,14 @@ module tb_fetch;
   logic                        pop_valid;
   tid_t                        pop_tid;
   logic       [MaxThreads-1:0] head_valid;
-  pkt_t       [MaxThreads-1:0] head_pkt;
+  ppkt_t      [MaxThreads-1:0] head_pkt;
 
-  logic                        vec_ready;
+  logic       [MaxThreads-1:0][     31:0] evb;
+  logic       [MaxThreads-1:0][3:0][31:0] run_loop;
+  logic       [MaxThreads-1:0]            vec_sel;
+  logic                                   vec_ready;
+  ppkt_t                                  r_ppkt;
+  pkt_t                                   r_pkt;
 
   eel_fetch #(
       .NUM_THREADS(NumThreads)
@@ -35,8 +40,31 @@ module tb_fetch;
       .pop_tid_i(pop_tid),
       .head_valid_o(head_valid),
       .head_pkt_o(head_pkt),
-      .vec_ready_o(vec_ready)
+      .evb_i(evb),
+      .run_i(run_loop),
+      .vec_sel_i(vec_sel),
+      .vec_ready_o(vec_ready),
+      .r_pkt_i(r_ppkt),
+      .r_pkt_o(r_pkt)
   );
+
+  // R-stage register as eel_sched keeps it, and a check of the decoded header
+  logic [31:0] r_pc;
+  logic        r_valid;
+  int          r_errors = 0;
+
+  always_ff @(posedge clk) begin
+    r_valid <= rst_n && pop_valid;
+    if (pop_valid) begin
+      r_ppkt <= head_pkt[pop_tid];
+      r_pc   <= head_pkt[pop_tid].pc;
+    end
+    if (r_valid && (r_pkt.pc !== r_pc || r_pkt.rd_mask !== r_ppkt.rd_mask ||
+                    r_pkt.illegal !== r_ppkt.illegal)) begin
+      r_errors++;
+      $display("FAIL cycle %0d R packet pc %h, expected %h", cycle, r_pkt.pc, r_pc);
+    end
+  end
 
   always #5 clk = ~clk;
 
@@ -298,7 +326,7 @@ module tb_fetch;
 
   task automatic check_pop(int t);
     exp_t e;
-    pkt_t p;
+    ppkt_t p;
     p = head_pkt[t];
     e = walk(t);
     popped++;
@@ -394,6 +422,10 @@ module tb_fetch;
     pop_tid = '0;
     fetch_en = '0;
     sched_cfg = '0;
+    evb = '0;
+    run_loop = '0;
+    vec_sel = '0;
+    r_ppkt = '0;
     retry_pct = 0;
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -636,6 +668,7 @@ module tb_fetch;
     $display(
         "loop lines: %0d back edges from the buffer, %0d thread-cycles stopped at the loop end, %0d released",
         n_reload, n_stop, n_starve);
+    errors += r_errors;
     if (errors == 0 && popped > 0)
       $display("PASS fetch test=%s seed=%0d packets=%0d", test, seed, popped);
     else $display("FAIL fetch test=%s seed=%0d errors=%0d packets=%0d", test, seed, errors, popped);
