@@ -115,6 +115,7 @@ module eel_predecode
   logic [NumPreds-1:0] new_used;
   logic [NumPreds-1:0] new_made;
   logic [NumPreds-1:0] new_maybe;
+  logic                new_chain;
   ppkt_t               pkt;
 
   always_comb begin
@@ -151,6 +152,7 @@ module eel_predecode
     new_used = '0;
     new_made = '0;
     new_maybe = '0;
+    new_chain = 1'b0;
     ill_pkt = bad_parse_i || (duplex && nwords_i > 3'd3);
 
     pkt = '0;
@@ -209,6 +211,9 @@ module eel_predecode
       pkt.prd_mask = pkt.prd_mask | slot_prd[s];
       if (u.cond.en && !u.cond.is_new) pkt.prd_mask = pkt.prd_mask | pbit(u.cond.pred);
       if (u.cond.en && u.cond.is_new) new_used = new_used | pbit(u.cond.pred);
+
+      // a predicate writer may not depend on a .new predicate
+      if (u.cond.en && u.cond.is_new && (u.pd_en || slot_pwr_all[s] != '0)) new_chain = 1'b1;
       if (u.pd_en && !u.pd_long &&
           ((u.cls == UC_ALU && u.op inside {ALU_CMPEQ, ALU_CMPGT, ALU_CMPGTU}) ||
            (u.cls == UC_FLOW && u.fl.op == FL_CMPJ))) begin
@@ -249,6 +254,7 @@ module eel_predecode
     if (nflow > 3'd1) ill_pkt = 1'b1;
     if (any_memop && nmem > 3'd1) ill_pkt = 1'b1;
     if ((new_used & ~new_made) != '0) ill_pkt = 1'b1;
+    if (new_chain) ill_pkt = 1'b1;
 
     // a .new read of a conditional compare falls back to the predicate before the packet
     pkt.prd_mask  = pkt.prd_mask | (new_used & new_maybe);
@@ -296,5 +302,6 @@ module eel_predecode
   `EEL_ASSERT(PdNoOverlap, valid_i && !pkt.illegal |-> ((pkt.wr_short & pkt.wr_long) == '0))
   `EEL_ASSERT(PdFaultEmpty, valid_i && (pkt.illegal || pkt.fetch_err) |-> (pkt.rd_mask == '0 &&
               pkt.wr_short == '0 && pkt.wr_long == '0 && !pkt.has_mem))
+  `EEL_ASSERT(PdNoNewChain, valid_i && new_chain |-> pkt.illegal || pkt.fetch_err)
 
 endmodule

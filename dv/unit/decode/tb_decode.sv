@@ -470,6 +470,27 @@ module tb_decode;
     legal();
     chk("prd_mask", 64'(pkt.prd_mask), 4'b0101);
 
+    // a predicate writer may be conditional on a predicate before the packet only
+    put('{alu_r(14, 2, 4, 5, 0), alu_r(15, 1, 4, 5, cnd(0, 1, 2))});
+    illegal("compare on a new predicate");
+    put('{alu_r(14, 2, 4, 5, 0), alu_r(20, 1, 0, 3, cnd(1, 1, 2))});
+    illegal("predicate logic on a new predicate");
+    put('{alu_r(16, 3, 4, 5, 0), alu_r(23, 0, 1, 0, cnd(0, 1, 3))});
+    illegal("predicate not on a new predicate");
+    put('{flow (4, (0 << 20) | (1 << 18) | (2 << 13) | (3 << 8) | 4), alu_r(21, 2, 1, 0, cnd(0, 1, 1))});
+    illegal("predicate logic on a new compare-and-jump result");
+    name = "compare on an old predicate and a new read of it";
+    put('{alu_r(14, 2, 4, 5, 0), alu_r(15, 1, 4, 5, cnd(0, 0, 2)), alu_r(1, 6, 7, 8, cnd(0, 1, 1))});
+    legal();
+    chk("cond2", 64'(pkt.uop[2].cond), 64'(5'b10010));
+    chk("prd_mask", 64'(pkt.prd_mask), 4'b0110);
+    chk("pwr_short", 64'(pkt.pwr_short), 4'b0110);
+    name = "new read by a store of a compare result";
+    put('{alu_r(14, 1, 4, 5, 0), mem_c(8, 2, 3, cnd(0, 1, 1), 0)});
+    legal();
+    chk("cond3", 64'(pkt.uop[3].cond), 64'(5'b10101));
+    chk("prd_mask", 64'(pkt.prd_mask), 0);
+
     name = "mux with new select";
     put('{alu_r(15, 1, 4, 5, 0), alu_r(17, 2, 3, 4, 4 + 1)});
     legal();
