@@ -230,11 +230,16 @@ module eel_fetch
   // fetch arbitration
   tid_t req_rr_q;
   tid_t req_tid;
+  logic req_rotate;
 
   // a vector line request goes first, it is rare
   assign req_grant = vb_want ? '0 :
                      pick(req_want, req_rr_q, sched_cfg_i.resv_en, sched_cfg_i.resv_tid);
   assign req_tid   = vb_want ? vb_tid_q : onehot_tid(req_grant);
+
+  // a grant to the reserved thread by its priority leaves the rotating pointer alone
+  assign req_rotate = req_grant != '0 &&
+                      !(sched_cfg_i.resv_en && req_grant[sched_cfg_i.resv_tid]);
 
   always_comb begin
     imem_req_o = '0;
@@ -250,7 +255,7 @@ module eel_fetch
       flight1_q <= '0;
       flight2_q <= '0;
     end else begin
-      if (imem_req_o.valid && !vb_want) req_rr_q <= req_tid + tid_t'(1);
+      if (req_rotate) req_rr_q <= req_tid + tid_t'(1);
       flight1_q.sent <= imem_req_o.valid;
       flight1_q.vec <= vb_want;
       flight1_q.live <= vb_want || (imem_req_o.valid && !flush[req_tid]);
@@ -266,10 +271,12 @@ module eel_fetch
   tid_t dec_rr_q;
   tid_t take_tid;
   logic take_any;
+  logic take_rotate;
 
   assign take = vb_dec ? '0 : pick(ready, dec_rr_q, sched_cfg_i.resv_en, sched_cfg_i.resv_tid);
   assign take_tid = onehot_tid(take);
   assign take_any = take != '0;
+  assign take_rotate = take_any && !(sched_cfg_i.resv_en && take[sched_cfg_i.resv_tid]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -301,7 +308,7 @@ module eel_fetch
         s2_loop_end_q <= vb_marks;
         s2_loop_back_q <= '0;
       end else if (take_any) begin
-        dec_rr_q <= take_tid + tid_t'(1);
+        if (take_rotate) dec_rr_q <= take_tid + tid_t'(1);
         s2_tid_q <= take_tid;
         s2_words_q <= t_words[take_tid];
         s2_nwords_q <= t_nwords[take_tid];
@@ -484,6 +491,38 @@ module eel_fetch
       .pkt_i(r_pkt_i),
       .pkt_o(r_pkt_o)
   );
+
+  // fairness counters
+  // Each counts the grants of the rotating order that went to other threads
+  // while this thread kept asking and was passed over.
+  localparam int unsigned PassW = 3;
+  localparam int unsigned PassBound = MaxThreads - 1;
+
+  logic [MaxThreads-1:0][PassW-1:0] req_pass_q;
+  logic [MaxThreads-1:0][PassW-1:0] dec_pass_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_pass_q <= '0;
+      dec_pass_q <= '0;
+    end else begin
+      for (int t = 0; t < MaxThreads; t++) begin
+        if (!req_want[t] || req_grant[t]) req_pass_q[t] <= '0;
+        else if (req_rotate && req_pass_q[t] != '1) req_pass_q[t] <= req_pass_q[t] + PassW'(1);
+        if (!ready[t] || take[t]) dec_pass_q[t] <= '0;
+        else if (take_rotate && dec_pass_q[t] != '1) dec_pass_q[t] <= dec_pass_q[t] + PassW'(1);
+      end
+    end
+  end
+
+  for (genvar t = 0; t < MaxThreads; t++) begin : g_fair
+    `EEL_ASSERT(FeFetchFair, req_want[t] && !req_grant[t] && req_rotate |->
+                32'(req_pass_q[t]) < PassBound)
+    `EEL_ASSERT(FeDecodeFair, ready[t] && !take[t] && take_rotate |->
+                32'(dec_pass_q[t]) < PassBound)
+    `EEL_COVER(FeFetchPassed, req_grant[t] && 32'(req_pass_q[t]) == PassBound - 1)
+    `EEL_COVER(FeDecodePassed, take[t] && 32'(dec_pass_q[t]) == PassBound - 1)
+  end
 
   // protocol and queue checks
   `EEL_ASSERT(FeRspTiming, imem_rsp_i.valid == flight2_q.sent)
