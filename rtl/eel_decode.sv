@@ -39,7 +39,9 @@ module eel_decode
     logic                cs_rd;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    eel_decode_slot u_slot (
+    eel_decode_slot #(
+        .SUMMARY(1'b0)
+    ) u_slot (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .valid_i(pkt_i.slot[s].valid),

@@ -1,6 +1,8 @@
 module eel_decode_slot
   import eel_pkg::*;
 #(
+    parameter bit OPERATION = 1'b1,
+    parameter bit SUMMARY = 1'b1,
     localparam int unsigned NumCrs = 19
 ) (
     input logic clk_i,
@@ -563,16 +565,43 @@ module eel_decode_slot
     else if (sub_valid_i) dec = dec_sub(sub_i);
   end
 
-  assign uop_o = dec.uop;
-  assign ill_o = dec.ill;
-  assign cr_wr_o = dec.cr_wr;
-  assign cr_rd_o = dec.cr_rd;
-  assign prd_o = dec.prd;
-  assign pwr_all_o = dec.pwr_all;
-  assign usr_rd_o = dec.usr_rd;
-  assign usr_tfr_o = dec.usr_tfr;
-  assign hist_rd_o = dec.hist_rd;
-  assign cs_rd_o = dec.cs_rd;
+  // Outputs that an instance does not use are tied off here, so that their
+  // logic is removed although the hierarchy is kept in synthesis.
+  always_comb begin
+    uop_o = dec.uop;
+    if (!OPERATION) begin
+      uop_o.aux = '0;
+      uop_o.b_imm = 1'b0;
+      uop_o.imm = '0;
+      uop_o.ps = '0;
+      uop_o.pt = '0;
+      uop_o.mem.sign = 1'b0;
+      uop_o.mem.size = SZ_B;
+      uop_o.mem.mode = AM_IMM;
+      uop_o.mem.mop = MOP_ADD;
+      uop_o.mem.mop_imm = 1'b0;
+      uop_o.fl.cmp = '0;
+      uop_o.fl.level = 1'b0;
+      uop_o.fl.regcount = 1'b0;
+      uop_o.fl.cr = '0;
+      uop_o.fl.cnt = '0;
+    end
+    if (!SUMMARY) begin
+      uop_o.a = '0;
+      uop_o.b = '0;
+      uop_o.c = '0;
+    end
+  end
+
+  assign ill_o = SUMMARY ? dec.ill : 1'b0;
+  assign cr_wr_o = SUMMARY ? dec.cr_wr : '0;
+  assign cr_rd_o = SUMMARY ? dec.cr_rd : 1'b0;
+  assign prd_o = SUMMARY ? dec.prd : '0;
+  assign pwr_all_o = SUMMARY ? dec.pwr_all : '0;
+  assign usr_rd_o = SUMMARY ? dec.usr_rd : 1'b0;
+  assign usr_tfr_o = SUMMARY ? dec.usr_tfr : 1'b0;
+  assign hist_rd_o = SUMMARY ? dec.hist_rd : 1'b0;
+  assign cs_rd_o = SUMMARY ? dec.cs_rd : 1'b0;
 
   `EEL_ASSERT(SlotOneSource, !(word_valid_i && sub_valid_i))
   `EEL_ASSERT(SlotXuLong, valid_i && dec.uop.cls == UC_XU |-> (dec.uop.d_long || dec.uop.pd_long))

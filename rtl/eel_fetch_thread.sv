@@ -91,18 +91,21 @@ module eel_fetch_thread
   assign stop_on  = end_v_q && lc_q[end_lvl_q] > 32'd1 && pend_q[end_lvl_q] == '0;
 
   // fetch request
+  slot_idx_t req_dist;
+
   always_comb begin
     req_want_o = 1'b0;
-    req_slot_o = hd_q;
-    req_addr_o = {base_q, 4'd0};
+    req_dist   = '0;
     for (int k = LINE_SLOTS - 1; k >= 0; k--) begin
       if (slot_st_q[hd_q+slot_idx_t'(k)] == SL_NEED && !(stop_on && end_dist < line_addr_t'(k))) begin
         req_want_o = fetch_en_i && !redirect_valid_i;
-        req_slot_o = hd_q + slot_idx_t'(k);
-        req_addr_o = {base_q + line_addr_t'(k), 4'd0};
+        req_dist   = slot_idx_t'(k);
       end
     end
   end
+
+  assign req_slot_o = hd_q + req_dist;
+  assign req_addr_o = {base_q + line_addr_t'(req_dist), 4'd0};
 
   // packet at the decode position
   slot_idx_t                            idx0;
@@ -129,16 +132,27 @@ module eel_fetch_thread
   assign idx1 = idx0 + slot_idx_t'(1);
   assign view = {slot_data_q[idx1], slot_data_q[idx0]};
 
+  // word i of the packet is one of the four view words from i on
+  logic [NumSlots-1:0][WordsPerLine-1:0][31:0] view_from;
+
   always_comb begin
-    logic [2:0] pos;
+    for (int i = 0; i < NumSlots; i++) begin
+      for (int j = 0; j < WordsPerLine; j++) begin
+        view_from[i][j] = view[i+j];
+      end
+    end
+  end
+
+  always_comb begin
+    logic wrap;
     logic found;
     nwords = 3'd4;
     found  = 1'b0;
     for (int i = 0; i < NumSlots; i++) begin
-      pos = {1'b0, dpc_q[3:2]} + 3'(i);
-      word[i] = view[pos];
-      word_ok[i] = pos[2] ? (slot_st_q[idx1] == SL_FULL) : (slot_st_q[idx0] == SL_FULL);
-      word_err[i] = pos[2] ? slot_err_q[idx1] : slot_err_q[idx0];
+      wrap = 32'(dpc_q[3:2]) + i >= WordsPerLine;
+      word[i] = view_from[i][dpc_q[3:2]];
+      word_ok[i] = wrap ? (slot_st_q[idx1] == SL_FULL) : (slot_st_q[idx0] == SL_FULL);
+      word_err[i] = wrap ? slot_err_q[idx1] : slot_err_q[idx0];
       if (!found && (word_err[i] || word[i][31:30] == 2'b10 || word[i][31:30] == 2'b00)) begin
         nwords = 3'(i + 1);
         found  = 1'b1;
@@ -318,7 +332,7 @@ module eel_fetch_thread
       if (rsp_valid_i) begin
         slot_st_q[rsp_slot_i]   <= (rsp_code_i == RSP_RETRY) ? SL_NEED : SL_FULL;
         slot_err_q[rsp_slot_i]  <= (rsp_code_i == RSP_ERROR);
-        slot_data_q[rsp_slot_i] <= (rsp_code_i == RSP_OK) ? rsp_data_i : '0;
+        slot_data_q[rsp_slot_i] <= rsp_data_i;
       end
 
       if (take_i) begin

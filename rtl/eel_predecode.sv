@@ -89,7 +89,9 @@ module eel_predecode
     assign slot_sub_valid[s] = sub_valid;
     assign slot_word[s] = sub_valid ? {18'd0, sub} : words_i[k[1:0]];
 
-    eel_decode_slot u_slot (
+    eel_decode_slot #(
+        .OPERATION(1'b0)
+    ) u_slot (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .valid_i(valid_i),
