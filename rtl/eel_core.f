@@ -6,6 +6,9 @@ eel_decode.sv
 eel_fetch_thread.sv
 eel_fetch.sv
 // sched
+eel_sched_issue.sv
+eel_sched_thread.sv
+eel_sched_irq.sv
 eel_sched.sv
 // regfile
 eel_bypass.sv

@@ -3,7 +3,9 @@ BUILD := $(ROOT)/build/sched
 RTL   := $(ROOT)/rtl
 SEEDS ?= 1 2 3 4 5
 
-SRCS := $(RTL)/eel_lint.vlt $(RTL)/eel_pkg.sv $(RTL)/eel_sched.sv tb_sched.sv
+UNIT := $(RTL)/eel_pkg.sv $(RTL)/eel_sched_issue.sv $(RTL)/eel_sched_thread.sv \
+  $(RTL)/eel_sched_irq.sv $(RTL)/eel_sched.sv
+SRCS := $(RTL)/eel_lint.vlt $(UNIT) tb_sched.sv
 VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME \
   -I$(RTL) --timescale 1ns/1ps --top-module tb_sched -j 2
 
@@ -12,8 +14,9 @@ VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME \
 all: run
 
 lint:
-	verilator --lint-only -Wall -I$(RTL) $(RTL)/eel_lint.vlt $(RTL)/eel_pkg.sv $(RTL)/eel_sched.sv --top-module eel_sched
-	slang -q -I $(RTL) $(RTL)/eel_pkg.sv $(RTL)/eel_sched.sv --top eel_sched
+	verilator --lint-only -Wall -I$(RTL) $(RTL)/eel_lint.vlt $(UNIT) --top-module eel_sched
+	verilator --lint-only -Wall -I$(RTL) $(RTL)/eel_lint.vlt $(UNIT) --top-module eel_sched -GNUM_THREADS=2
+	slang -q -I $(RTL) $(UNIT) --top eel_sched -Werror
 
 $(BUILD)/t%/Vtb_sched: $(SRCS)
 	mkdir -p $(BUILD)

@@ -13,17 +13,17 @@ module tb_sched
     logic wake;
     bit   first;
     bit   mwr;
-    pkt_t pkt;
+    ppkt_t pkt;
   } flight_t;
 
   logic                           clk;
   logic                           rst_n;
 
   logic          [MaxThreads-1:0] head_valid;
-  pkt_t          [MaxThreads-1:0] head_pkt;
+  ppkt_t         [MaxThreads-1:0] head_pkt;
   logic                           pop_valid;
   tid_t                           pop_tid;
-  pkt_t                           r_pkt;
+  ppkt_t                          r_pkt;
   pipe_t                          pipe;
   redirect_t                      redirect;
   wdec_t                          wdec;
@@ -37,9 +37,13 @@ module tb_sched
   tid_t                           perf_issue_tid;
   logic                           perf_empty;
 
-  logic [MaxThreads-1:0] vec_sel;
-  vec_issue_t            vec_issue;
-  irq_req_t [MaxThreads-1:0] irq_park;
+  irq_req_t      [MaxThreads-1:0] irq_req;
+  logic          [MaxThreads-1:0] irq_ie;
+  logic          [MaxThreads-1:0] vec_sel;
+  vec_issue_t                     vec_issue;
+  irq_req_t      [MaxThreads-1:0] irq_park;
+  dbg_req_t                       dbg;
+  logic                           vec_ready;
 
   eel_sched #(
     .NUM_THREADS(NUM_THREADS)
@@ -63,9 +67,13 @@ module tb_sched
     .perf_issue_o    (perf_issue),
     .perf_issue_tid_o(perf_issue_tid),
     .perf_empty_o    (perf_empty),
+    .irq_req_i       (irq_req),
+    .irq_ie_i        (irq_ie),
     .vec_sel_o       (vec_sel),
     .vec_issue_o     (vec_issue),
-    .irq_park_o      (irq_park)
+    .irq_park_o      (irq_park),
+    .dbg_i           (dbg),
+    .vec_ready_i     (vec_ready)
   );
 
   initial clk = 1'b0;
@@ -112,6 +120,8 @@ module tb_sched
   int            write_issues;
   int            write_removed;
   int            write_redirected;
+  int            lock_read_gated;
+  int            decision_cycle_issues;
   int            resv_eligible;
   int            resv_wait;
   int            resv_worst;
@@ -134,12 +144,31 @@ module tb_sched
     return mask;
   endfunction
 
-  function automatic pkt_t random_pkt();
-    pkt_t pkt;
+  // a memop word has group 01 and form 11 in bits 27:24
+  function automatic bit memop_word(pslot_t pslot);
+    return pslot.valid && !pslot.sub && pslot.word[27:24] == 4'b0111;
+  endfunction
+
+  function automatic pslot_t random_slot();
+    pslot_t pslot;
+    pslot       = '0;
+    pslot.valid = chance(80) != 0;
+    pslot.sub   = chance(10) != 0;
+    pslot.word  = $urandom();
+    pslot.a     = '{en: 1'($urandom()), pair: 1'($urandom()), id: reg_id_t'($urandom_range(35))};
+    pslot.b     = '{en: 1'($urandom()), pair: 1'($urandom()), id: reg_id_t'($urandom_range(35))};
+    pslot.c     = '{en: 1'($urandom()), pair: 1'($urandom()), id: reg_id_t'($urandom_range(35))};
+    if (memop_word(pslot)) pslot.word[24] = 1'b0;
+    return pslot;
+  endfunction
+
+  function automatic ppkt_t random_pkt();
+    ppkt_t pkt;
     pkt            = '0;
     pkt.pc         = $urandom();
+    pkt.seq_pc     = $urandom();
     pkt.next_pc    = $urandom();
-    pkt.uop[0].imm = $urandom();
+    for (int slot = 0; slot < NumSlots; slot++) pkt.slot[slot] = random_slot();
     pkt.rd_mask    = random_regs($urandom_range(3));
     pkt.wr_short   = random_regs($urandom_range(2));
     pkt.wr_long    = chance(40) != 0 ? random_regs($urandom_range(1, 2)) : '0;
@@ -158,25 +187,22 @@ module tb_sched
     pkt.is_wait    = chance(2) != 0;
     if (pkt.has_memop) begin
       int slot;
-      slot                     = SlotD0 + $urandom_range(1);
-      pkt.uop[slot].cls        = UC_MEM;
-      pkt.uop[slot].mem.memop  = 1'b1;
-      pkt.uop[slot].mem.size   = mem_size_e'($urandom_range(2));
-      pkt.uop[slot].mem.mop    = memop_e'($urandom_range(3));
-      pkt.uop[slot].imm        = $urandom();
-      pkt.uop[slot].a          = '{en: 1'b1, pair: 1'b0, id: reg_id_t'($urandom_range(31))};
+      slot                        = SlotD0 + $urandom_range(1);
+      pkt.slot[slot].valid        = 1'b1;
+      pkt.slot[slot].sub          = 1'b0;
+      pkt.slot[slot].word[27:24]  = 4'b0111;
     end
     return pkt;
   endfunction
 
   // write micro-op of a memop packet: only its memop slot, no scoreboard masks
-  function automatic pkt_t write_of(pkt_t first);
-    pkt_t pkt;
+  function automatic ppkt_t write_of(ppkt_t first);
+    ppkt_t pkt;
     pkt         = '0;
     pkt.mwr     = 1'b1;
     pkt.is_wait = first.is_wait;
     for (int slot = SlotD0; slot <= SlotD1; slot++) begin
-      if (first.uop[slot].mem.memop) pkt.uop[slot] = first.uop[slot];
+      if (memop_word(first.slot[slot])) pkt.slot[slot] = first.slot[slot];
     end
     return pkt;
   endfunction
@@ -191,10 +217,10 @@ module tb_sched
   endfunction
 
   // distance rule of the reference: result of distance d usable d cycles on
-  function automatic bit blocked(tid_t t, pkt_t head);
+  function automatic bit blocked(tid_t t, ppkt_t head);
     foreach (flight[i]) begin
       int   d;
-      pkt_t older;
+      ppkt_t older;
       if (flight[i].tid != t || !present(flight[i])) continue;
       d     = age(flight[i]);
       older = flight[i].pkt;
@@ -233,6 +259,14 @@ module tb_sched
     return -1;
   endfunction
 
+  // the packet that left W in the last cycle, decided in this one
+  function automatic int decided();
+    foreach (flight[i]) begin
+      if (present(flight[i]) && age(flight[i]) == NumStages + 1) return i;
+    end
+    return -1;
+  endfunction
+
   task automatic fail(string what);
     errors++;
     if (errors <= 20) begin
@@ -253,23 +287,9 @@ module tb_sched
       end
     end
 
-    redirect = '0;
-    for (int t = 0; t < MaxThreads; t++) begin
-      if (redirect_due[t]) begin
-        redirect.valid  = 1'b1;
-        redirect.tid    = tid_t'(t);
-        redirect_due[t] = 0;
-        break;
-      end
-    end
-    if (!redirect.valid && chance(redirect_pct) != 0) begin
-      redirect.valid = 1'b1;
-      redirect.tid   = tid_t'($urandom_range(NUM_THREADS - 1));
-    end
-    redirect.pc = $urandom();
-
-    wdec        = '0;
-    w           = in_stage(StW);
+    // registered decision on the packet that left W in the last cycle
+    wdec = '0;
+    w    = decided();
     if (w >= 0) begin
       int unsigned roll;
       roll       = $urandom_range(99);
@@ -290,9 +310,35 @@ module tb_sched
       end
     end
 
+    // the redirect of a park or exception comes with the decision or one cycle later
+    redirect = '0;
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (redirect_due[t]) begin
+        redirect.valid  = 1'b1;
+        redirect.tid    = tid_t'(t);
+        redirect_due[t] = 0;
+        break;
+      end
+    end
+    if (!redirect.valid && wdec.valid && !wdec.commit && chance(50) != 0) begin
+      redirect.valid = 1'b1;
+      redirect.tid   = wdec.tid;
+    end
+    if (!redirect.valid && chance(redirect_pct) != 0) begin
+      redirect.valid = 1'b1;
+      redirect.tid   = tid_t'($urandom_range(NUM_THREADS - 1));
+    end
+    redirect.pc = $urandom();
+
     for (int t = 0; t < MaxThreads; t++) begin
       wake[t] = chance(wake_pct) != 0;
     end
+
+    // interrupts and debug accesses are left to the interrupt testbench
+    irq_req   = '0;
+    irq_ie    = '0;
+    dbg       = '0;
+    vec_ready = 1'b0;
 
     run_ctl = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -332,6 +378,7 @@ module tb_sched
     bit            woken_hold   [MaxThreads];
     bit            record_woken [MaxThreads];
     int            e3;
+    int            dec;
     bit            write_slot;
     bit            write_issue;
 
@@ -344,6 +391,7 @@ module tb_sched
       woken_hold[t]   = replay[t] || (model_state[t] == TS_PARKED && woken[t]);
       record_woken[t] = 0;
     end
+    // ages 4 to 6 are E3, W and the cycle after W
     foreach (flight[i]) begin
       if (present(flight[i]) && age(flight[i]) >= 4 && flight[i].wake) begin
         woken_hold[flight[i].tid]   = 1;
@@ -353,8 +401,9 @@ module tb_sched
 
     // a first pass in E3 gives this turn to its write micro-op
     e3          = in_stage(StE3);
-    write_slot  = e3 >= 0 && flight[e3].first;
-    write_issue = write_slot && !kill_w[flight[e3].tid];
+    dec         = decided();
+    write_slot  = e3 >= 0 && flight[e3].first && !kill_w[flight[e3].tid];
+    write_issue = write_slot;
 
     // wake record, from the cycle the requests leave in E2
     foreach (flight[i]) begin
@@ -366,7 +415,7 @@ module tb_sched
       int i;
       bit exp_valid;
       i         = in_stage(s);
-      exp_valid = i >= 0;
+      exp_valid = i >= 0 && !kill_w[flight[i].tid];
       if (exp_valid && s <= StE1 && redirect.valid && redirect.tid == flight[i].tid &&
           !flight[i].mwr) begin
         exp_valid = 0;
@@ -390,6 +439,7 @@ module tb_sched
       bit hold;
       hold = t >= NUM_THREADS || model_state[t] != TS_RUNNING || !head_valid[t];
       hold |= redirect.valid && redirect.tid == tid_t'(t);
+      hold |= kill_w[t];
       hold |= halt_pending[t] || run_ctl.halt[t];
       hold |= stepping[t] && busy(tid_t'(t));
       hold |= wait_pending(tid_t'(t));
@@ -420,7 +470,7 @@ module tb_sched
       end
       ready_early[t] = !hold && !blocked(tid_t'(t), head_pkt[t]);
       if (!hold && !ready_early[t]) hazard_stalls++;
-      ready[t] = ready_early[t] && !kill_w[t];
+      ready[t] = ready_early[t];
     end
 
     // turn rules
@@ -482,7 +532,7 @@ module tb_sched
       bit at_w;
       bit first_w;
       at_w          = wdec.valid && wdec.tid == tid_t'(t);
-      first_w       = at_w && wdec.commit && in_stage(StW) >= 0 && flight[in_stage(StW)].first;
+      first_w       = at_w && wdec.commit && dec >= 0 && flight[dec].first;
       next_state[t] = model_state[t];
       case (model_state[t])
         TS_HALTED: begin
@@ -496,8 +546,7 @@ module tb_sched
         TS_RUNNING: begin
           if (at_w && wdec.park) begin
             next_state[t] = TS_PARKED;
-            w             = in_stage(StW);
-            woken[t]      = flight[w].wake;
+            woken[t]      = flight[dec].wake;
             parks++;
           end else if (at_w && stepping[t] && (wdec.commit || wdec.exc) && !first_w) begin
             next_state[t] = TS_HALTED;
@@ -560,12 +609,16 @@ module tb_sched
         if (flight[i].mwr) write_redirected++;
         else flight[i].removed = cycle + 1;
       end
-      if (kill_w[flight[i].tid] && a <= 4) begin
+      if (kill_w[flight[i].tid] && a <= NumStages) begin
         if (flight[i].mwr) write_removed++;
+        if (flight[i].first && a == StE2 + 1) lock_read_gated++;
+        if (a == StR + 1 && flight[i].issued == cycle - 1) decision_cycle_issues++;
         flight[i].removed = cycle + 1;
       end
     end
-    if (wdec.valid && (wdec.park || wdec.exc)) redirect_due[wdec.tid] = 1;
+    if (wdec.valid && !wdec.commit && !(redirect.valid && redirect.tid == wdec.tid)) begin
+      redirect_due[wdec.tid] = 1;
+    end
     if (redirect.valid) head_gone[redirect.tid] = 1;
 
     // issue
@@ -602,7 +655,7 @@ module tb_sched
     end
 
     // retire
-    while (flight.size() > 0 && (cycle + 1 - flight[0].issued > NumStages ||
+    while (flight.size() > 0 && (cycle + 1 - flight[0].issued > NumStages + 1 ||
                                  (flight[0].removed >= 0 && flight[0].removed <= cycle + 1))) begin
       void'(flight.pop_front());
     end
@@ -677,12 +730,18 @@ module tb_sched
     redirect   = '0;
     wdec       = '0;
     wake       = '0;
+    irq_req    = '0;
+    irq_ie     = '0;
+    dbg        = '0;
+    vec_ready  = 1'b0;
     run_ctl    = '0;
     sched_cfg  = '0;
     cycle      = 0;
     turn       = '0;
     last_steal = '0;
     errors     = 0;
+    lock_read_gated       = 0;
+    decision_cycle_issues = 0;
     prev_cfg   = '0;
     for (int t = 0; t < MaxThreads; t++) begin
       model_state[t]  = TS_HALTED;
@@ -715,8 +774,10 @@ module tb_sched
              memop_holds, early_wake_holds, after_write_holds);
     $display("  write micro-ops %0d, removed %0d, kept through a redirect %0d", write_issues,
              write_removed, write_redirected);
-    if (write_issues == 0 || write_removed == 0 || after_write_holds == 0 || early_wake_holds == 0)
-    begin
+    $display("  lock-reads removed in E2 %0d, issues removed in R after their decision cycle %0d",
+             lock_read_gated, decision_cycle_issues);
+    if (write_issues == 0 || write_removed == 0 || after_write_holds == 0 ||
+        early_wake_holds == 0 || lock_read_gated == 0 || decision_cycle_issues == 0) begin
       fail("memop coverage goal missed");
     end
     $display("  reserved thread: ready cycles %0d issues %0d longest interval %0d", resv_eligible,

@@ -1,0 +1,276 @@
+`include "eel_assert.svh"
+
+module eel_sched_irq
+  import eel_pkg::*;
+#(
+  parameter int unsigned NUM_THREADS = 4
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input irq_req_t [MaxThreads-1:0] irq_req_i,
+  input logic     [MaxThreads-1:0] irq_ie_i,
+  input dbg_req_t                  dbg_i,
+  input logic                      vec_ready_i,
+  // only the reservation fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input sched_cfg_t                sched_cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic     [MaxThreads-1:0] run_halt_i,
+
+  input tid_t                           turn_i,
+  input thread_state_e [MaxThreads-1:0] state_i,
+  input logic          [MaxThreads-1:0] halt_i,
+  input logic          [MaxThreads-1:0] step_i,
+
+  input logic [ NumStages-1:0] stage_valid_i,
+  input tid_t [ NumStages-1:0] stage_tid_i,
+  input logic [ NumStages-1:0] stage_irq_i,
+  input logic [ NumStages-1:0] stage_mwr_i,
+  input logic [MaxThreads-1:0] write_due_i,
+  input logic [MaxThreads-1:0] wait_hold_i,
+  input logic [MaxThreads-1:0] wdec_kill_i,
+  input logic [MaxThreads-1:0] head_cr_rd_i,
+  input logic                  write_slot_i,
+  input logic                  issue_i,
+  input tid_t                  sel_tid_i,
+  input logic [MaxThreads-1:0] grant_i,
+  // only the valid, tid, exc and cause fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wdec_t                 wdec_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  output logic     [MaxThreads-1:0] irq_hold_o,
+  output logic     [MaxThreads-1:0] irq_live_o,
+  output logic     [MaxThreads-1:0] vec_sel_o,
+  output logic     [MaxThreads-1:0] vec_early_o,
+  output logic     [MaxThreads-1:0] vec_owed_o,
+  output irq_req_t [MaxThreads-1:0] irq_park_o,
+  output logic                      marker_slot_o,
+  output tid_t                      marker_tid_o,
+  output logic                      dbg_slot_o,
+  output logic                      dbg_sent_o,
+  output logic                      op_slot_o,
+  output tid_t                      op_tid_o,
+  output ppkt_t                     op_pkt_o
+);
+
+  typedef logic [MaxThreads-1:0] thread_vec_t;
+
+  thread_vec_t exists;
+  thread_vec_t irq_pend;
+  thread_vec_t irq_live;
+  thread_vec_t irq_early;
+  thread_vec_t irq_near;
+  thread_vec_t irq_cand;
+  thread_vec_t older_live;
+  thread_vec_t vec_early;
+  thread_vec_t vec_sel;
+  thread_vec_t vec_done_q;
+  thread_vec_t vec_owed_q;
+  thread_vec_t vec_owed_d;
+  logic        marker_slot;
+  tid_t        marker_tid;
+  logic        dbg_slot;
+  logic        dbg_sent_q;
+  logic        op_slot;
+
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      exists[t] = t < NUM_THREADS;
+    end
+  end
+
+  // interrupt entry
+  // A pending interrupt stops the thread's issue and sends an entry micro-op
+  // down the pipe behind its older packets. The reserved thread's handler
+  // packet can follow it at once from the vector buffer while the micro-op is
+  // between R and E3 and no older packet other than a write micro-op is left
+  // in R to W. A packet in W still counts because its park is seen only in the
+  // next cycle, and a handler packet removed then would have used up the
+  // buffer.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      irq_pend[t] = exists[t] && irq_req_i[t].valid && irq_ie_i[t] &&
+                    state_i[t] == TS_RUNNING && !step_i[t] && !halt_i[t] && !run_halt_i[t];
+      irq_live[t] = 1'b0;
+      irq_early[t] = 1'b0;
+      irq_near[t] = 1'b0;
+      older_live[t] = 1'b0;
+      for (int s = 0; s < NumStages; s++) begin
+        if (stage_valid_i[s] && stage_tid_i[s] == tid_t'(t) && stage_irq_i[s]) begin
+          irq_live[t] = 1'b1;
+          irq_early[t] |= s != StW;
+          irq_near[t] |= s <= StE1;
+        end
+        if (stage_valid_i[s] && stage_tid_i[s] == tid_t'(t) && !stage_irq_i[s] &&
+            !stage_mwr_i[s]) begin
+          older_live[t] = 1'b1;
+        end
+      end
+      irq_cand[t] = irq_pend[t] && !irq_live[t] && !write_due_i[t] && !wait_hold_i[t] &&
+                    !wdec_kill_i[t];
+      vec_early[t] = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t) && irq_early[t] &&
+                     !vec_done_q[t] && !older_live[t];
+      vec_sel[t] = vec_early[t] || (vec_owed_q[t] && vec_ready_i);
+      // ELR, SSR, CAUSE and STATUS of the entry reach E1 from W at the earliest
+      irq_hold_o[t] = ((irq_pend[t] || irq_live[t]) && !vec_sel[t]) ||
+                      (head_cr_rd_i[t] && irq_near[t]);
+    end
+  end
+
+  // The reserved thread sends its micro-op in its own turn or the one after,
+  // so that its next own turn finds the micro-op in E2 or E3.
+  always_comb begin
+    logic resv_turn;
+    logic resv_next;
+
+    resv_turn = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == turn_i;
+    resv_next = sched_cfg_i.resv_en && sched_cfg_i.resv_tid + tid_t'(1) == turn_i;
+    marker_slot = 1'b0;
+    marker_tid = '0;
+    if (sched_cfg_i.resv_en && irq_cand[sched_cfg_i.resv_tid] && (resv_turn || resv_next)) begin
+      marker_slot = 1'b1;
+      marker_tid = sched_cfg_i.resv_tid;
+    end else if (!resv_turn) begin
+      for (int t = MaxThreads - 1; t >= 0; t--) begin
+        if (irq_cand[t] && !(sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t))) begin
+          marker_slot = 1'b1;
+          marker_tid = tid_t'(t);
+        end
+      end
+    end
+    if (resv_turn && marker_tid != turn_i) begin
+      marker_slot = 1'b0;
+    end
+
+    dbg_slot = dbg_i.valid && !dbg_sent_q && dbg_i.tid == turn_i &&
+               state_i[turn_i] == TS_HALTED && exists[turn_i];
+
+    op_slot = !write_slot_i && (dbg_slot || marker_slot);
+  end
+
+  // debug and entry micro-ops
+  // The R decoder builds the operation from dbg or irq. The scoreboard masks
+  // are set here because the scheduler reads them in S.
+  always_comb begin
+    reg_id_t id;
+    logic    reg_cr;
+
+    op_pkt_o = '0;
+    reg_cr = 1'b1;
+    unique case (dbg_i.num)
+      CR_M0:   id = IdM0;
+      CR_M1:   id = IdM1;
+      CR_CS0:  id = IdCs0;
+      CR_CS1:  id = IdCs1;
+      default: begin
+        id = reg_id_t'(dbg_i.num);
+        reg_cr = 1'b0;
+      end
+    endcase
+    if (!dbg_i.cr) begin
+      id = reg_id_t'(dbg_i.num);
+    end
+
+    if (dbg_slot) begin
+      op_pkt_o.dbg = 1'b1;
+      op_pkt_o.dbg_write = dbg_i.write;
+      op_pkt_o.dbg_cr = dbg_i.cr;
+      op_pkt_o.dbg_num = dbg_i.num;
+      op_pkt_o.slot[SlotX0].word = dbg_i.data;
+      if (dbg_i.write && !dbg_i.cr) begin
+        op_pkt_o.wr_short[id] = 1'b1;
+      end else begin
+        if (dbg_i.write) begin
+          op_pkt_o.wr_short[id] = reg_cr;
+          op_pkt_o.cr_wr = 1'b1;
+        end else begin
+          op_pkt_o.slot[SlotX0].a = '{en: !dbg_i.cr || reg_cr, pair: 1'b0, id: id};
+          op_pkt_o.rd_mask[id] = !dbg_i.cr || reg_cr;
+          op_pkt_o.cr_rd = 1'b1;
+        end
+        op_pkt_o.has_flow = 1'b1;
+        op_pkt_o.flow_slot = 2'(SlotX0);
+      end
+    end else begin
+      op_pkt_o.irq = 1'b1;
+      op_pkt_o.slot[SlotX0].word[IrqLineW-1:0] = irq_req_i[marker_tid].line;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vec_done_q <= '0;
+      dbg_sent_q <= 1'b0;
+    end else begin
+      for (int t = 0; t < MaxThreads; t++) begin
+        if (!irq_live[t]) begin
+          vec_done_q[t] <= 1'b0;
+        end else if (issue_i && sel_tid_i == tid_t'(t) && vec_sel[t]) begin
+          vec_done_q[t] <= 1'b1;
+        end
+      end
+      if (!dbg_i.valid) begin
+        dbg_sent_q <= 1'b0;
+      end else if (op_slot && dbg_slot) begin
+        dbg_sent_q <= 1'b1;
+      end
+    end
+  end
+
+  // entry without a handler packet
+  // An entry that removes the younger packets, made by the micro-op or by a
+  // packet that would park while the interrupt is pending, is reported as exc
+  // with the interrupt cause, the only exc whose cause has bit 7 set. The
+  // reserved thread then issues the handler packet from the vector buffer in
+  // its next own turn.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      logic reserved;
+
+      reserved = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t);
+      irq_park_o[t].valid = irq_pend[t];
+      irq_park_o[t].line = irq_req_i[t].line;
+      vec_owed_d[t] = vec_owed_q[t];
+      if (grant_i[t] || state_i[t] != TS_RUNNING || halt_i[t]) begin
+        vec_owed_d[t] = 1'b0;
+      end
+      if (wdec_i.valid && wdec_i.exc && wdec_i.cause[7] && wdec_i.tid == tid_t'(t) &&
+          irq_pend[t]) begin
+        vec_owed_d[t] = 1'b1;
+      end
+      if (!reserved || !exists[t]) begin
+        vec_owed_d[t] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vec_owed_q <= '0;
+    end else begin
+      vec_owed_q <= vec_owed_d;
+    end
+  end
+
+  assign irq_live_o    = irq_live;
+  assign vec_sel_o     = vec_sel;
+  assign vec_early_o   = vec_early;
+  assign vec_owed_o    = vec_owed_q;
+  assign marker_slot_o = marker_slot;
+  assign marker_tid_o  = marker_tid;
+  assign dbg_slot_o    = dbg_slot;
+  assign dbg_sent_o    = dbg_sent_q;
+  assign op_slot_o     = op_slot;
+  assign op_tid_o      = dbg_slot ? dbg_i.tid : marker_tid;
+
+`ifndef SYNTHESIS
+  `EEL_ASSERT(MarkerNotInResvTurn, !(op_slot && !dbg_slot && sched_cfg_i.resv_en &&
+                                     turn_i == sched_cfg_i.resv_tid && marker_tid != turn_i))
+  `EEL_ASSERT(DebugHalted, !(op_slot && dbg_slot && state_i[dbg_i.tid] != TS_HALTED))
+  `EEL_ASSERT(VecSelReserved, (vec_sel & ~irq_live & ~vec_owed_q) == '0)
+  `EEL_COVER(IrqParkEntry, vec_owed_q != '0)
+`endif
+
+endmodule
