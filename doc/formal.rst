@@ -28,7 +28,7 @@ The reserved thread is eligible in a cycle when all of the following hold:
 * it is RUNNING with a valid decoded head packet,
 * no redirect and no park or exception decision names it,
 * no halt is pending and it is not single-stepping,
-* no packet of it with ``is_wait`` is in flight,
+* no packet of it with ``is_wait`` is in flight or waiting for its decision,
 * no interrupt is pending for it and no entry micro-op of it is in flight,
 * the scheduling configuration has not changed in this or the three previous
   cycles.
@@ -59,10 +59,12 @@ or memop must also be at least 3 cycles behind every older packet of its
 thread.
 
 The harness keeps a shadow copy of each stage (thread, issue cycle and write
-masks) and removes entries by the rules of the stage control section:
-a redirect removes R and E1 except write micro-ops, and a park or exception
-decision removes R to E3. It asserts that ``pipe_o`` matches the shadow
-stages. Packets inserted by the scheduler (write, entry and debug micro-ops)
+masks) and removes entries by the rules of the stage control section: a
+redirect removes R and E1 except write micro-ops, and the registered park or
+exception decision removes R to W in the cycle it is seen. It also keeps the
+packet that left W in the last cycle, which the decision names. It asserts
+that ``pipe_o`` matches the shadow stages and that the scheduler's copy of the
+decided packet (valid, thread, wait) matches the harness. Packets inserted by the scheduler (write, entry and debug micro-ops)
 are checked like popped packets. In simulation, ``eel_sched`` keeps its own
 shadow of the stages after R and checks it with ``ShadowPipe``,
 ``ShortResultDistance``, ``LongResultDistance`` and ``StoreAfterOlder``.
@@ -112,14 +114,19 @@ Each assumption is a guarantee of another unit or of the decoder.
 
    * - Proof
      - Assumption
-   * - all
+   * - register file, flow
      - ``wdec`` is valid only for the packet in W and names its thread, with
        exactly one outcome (proved on ``eel_flow``).
    * - scheduler
-     - Head packets from fetch never carry ``mwr``, ``irq`` or ``dbg``.
+     - The registered decision is valid only for the packet that was in W,
+       and not removed, in the previous cycle, names its thread and has
+       exactly one outcome.
    * - scheduler
-     - ``wdec.is_wait`` is set only on a commit of a W packet that holds a
-       wait.
+     - Pre-decoded head packets from fetch never carry ``mwr``, ``irq`` or
+       ``dbg``.
+   * - scheduler
+     - ``is_wait`` of the registered decision is set only on a commit of a
+       packet that holds a wait.
    * - register file, flow
      - ``pipe_i`` advances one stage per cycle and can only lose packets.
    * - register file

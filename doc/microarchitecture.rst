@@ -92,19 +92,56 @@ Stage control
 ``eel_sched`` owns the stage occupancy ``pipe_o``: a valid bit and a thread
 number for each of R, E1, E2, E3 and W. Every unit keeps its own stage
 registers for the fields it needs and qualifies them with ``pipe_o``. Two
-events remove packets:
+events remove packets, and both come from registers of ``eel_flow``:
 
-* ``redirect_o`` of ``eel_flow`` (registered, so seen in the cycle after the
-  decision) removes the thread's packets in S, R and E1. A taken branch is
-  decided at the end of E1, so its redirect is seen during its E2.
-* ``wdec_o`` with ``park`` or ``exc`` removes the thread's packets in S, R, E1,
-  E2 and E3 in the same cycle. Its redirect follows one cycle later and removes
-  the thread's packet in S again.
+* ``redirect_o`` removes the thread's packets in S, R and E1 in the cycle it
+  is seen. A taken branch is decided at the end of E1, so its redirect is seen
+  during its E2.
+* ``wdec_q_o`` with ``park`` or ``exc`` removes the thread's packets in S, R,
+  E1, E2, E3 and W in the cycle it is seen, which is the cycle after the
+  decided packet's W (called W+1 below).
 
-A younger load of the thread may be in E2 while an older packet parks, and its
-request still leaves. It is harmless because a load changes no memory, and
-its response is ignored because the packet was removed. No store, memop or
-lock can be in E2 then, because of the store rule below.
+Each valid bit on ``pipe_o`` is the stage register of ``eel_sched`` gated by
+the removal of the stage's thread, so a removed packet sends no data request,
+drives no bypass, gets no W decision and causes no redirect, and no unit that
+qualifies its work with ``pipe_o`` needs to know the removal rules. The E2
+requests stay flop-to-port paths of the core through this gate.
+
+Registered W decision
+~~~~~~~~~~~~~~~~~~~~~
+
+``eel_flow`` decides commit, park or exception in W from the data response
+codes (``wdec_o``) and registers the same record (``wdec_q_o``). The
+same-cycle decision reaches only port-to-flop paths. Everything else acts on
+the registered copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Acts on the decision
+   * - W (``wdec_o``)
+     - Commit write enables of ``eel_regfile``. PC, loop and control registers
+       and the trace of ``eel_flow``. Done bits and kept load data of the
+       ``eel_du`` replay entries.
+   * - W+1 (``wdec_q_o``)
+     - Removal of the thread's packets in R to W. Issue, pop and interrupt
+       entry eligibility of the thread. Thread state (PARKED, WAITING, HALTED
+       after a step). Cancellation of a memop write micro-op. Interrupt vector
+       bookkeeping. The park and MAC-commit counters of ``eel_ctl``. The fetch
+       redirect (``redirect_o`` is registered from the W decision).
+
+The thread issues nothing in W+1. A packet of the thread selected in S in the
+W cycle is in R in W+1, is removed there and is fetched again with the replay.
+Until its decision is seen, the packet that left W still counts as in flight
+for halt and step, and a wait in it still holds issue.
+
+A younger load of the thread may be in E2 in the W or E3 cycle of an older
+packet that parks, and its request still leaves. It is harmless because a load
+changes no memory, and its response is ignored because the packet is removed.
+A store, lock-read or write-unlock reaches E2 no earlier than W+1 of every
+older packet of its thread, because of the store rule below, and is removed
+there if that packet parks or faults.
 
 Scheduling
 ----------
@@ -119,8 +156,18 @@ Turn k (cycle count mod 4) belongs to thread k.
 * Reservation: the reserved thread issues only in its own turn and its turn is
   never given away.
 
-A thread is ready when it is RUNNING, its head packet is decoded and valid, no
-hazard holds it, and no removal event names it in this cycle.
+A thread is ready when it is RUNNING, its head packet is valid, no hazard holds
+it, and no removal event names it in this cycle. Both removal events come from
+registers, so they take part in the selection, and in dynamic mode another
+thread can take the turn of a thread that is being removed. A thread that
+issues only in its own turns (interleaved mode, or the reserved thread) never
+loses a turn to its own registered decision: W and W+1 of its packet, five and
+six cycles after the issue, are never its own turns, so the reservation bound
+is unchanged.
+
+S holds only the scoreboard, the arbitration and the word select. The head
+packets are pre-decoded (``ppkt_t``), and ``eel_sched`` registers the selected
+one as the R-stage packet. Its opcode decode into ``pkt_t`` runs in R.
 
 Hazards are found from the write masks of the thread's own packets in R, E1
 and E2, which ``eel_sched`` keeps:
@@ -132,16 +179,89 @@ and E2, which ``eel_sched`` keeps:
   Write masks count conditional writes, so an older long write is never hidden
   by a younger conditional short one.
 * A packet with a store or memop waits while the thread has a packet in R or
-  E1, so its request leaves only after every older packet has passed W.
+  E1, so its request leaves only after every older packet has passed W and
+  its decision is seen.
 * A packet with a write micro-op (``mwr``) and a packet after wait or trap
   follow the rules of the scheduling section of the specification.
-* After a packet with ``is_wait`` the thread issues nothing until that packet
-  has left W.
+* After a packet with ``is_wait`` the thread issues nothing until the decision
+  on that packet has been seen.
 
-Thread states are HALTED, RUNNING, WAITING and PARKED. ``wdec_o.park`` parks
-the thread, and its wake, recorded for that packet from the cycle its requests
-left in E2, makes it RUNNING again. A younger packet's request never clears
-that record. A committed ``is_wait`` packet moves the thread to WAITING.
+Thread states are HALTED, RUNNING, WAITING and PARKED. ``wdec_q_o.park`` parks
+the thread in W+1, and its wake, recorded for that packet from the cycle its
+requests left in E2, makes it RUNNING again. A younger packet's request never
+clears that record. A committed ``is_wait`` packet moves the thread to WAITING.
+
+Events in one cycle
+~~~~~~~~~~~~~~~~~~~
+
+The table gives the outcome when a registered park (``wdec_q_o.park``), a
+selection in S, a wake (``wake_i``) and a store or memop access in E2 meet in
+one cycle. A registered exception acts like the park for removal and issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in the cycle
+     - Outcome
+   * - Park of t, selection of t
+     - t is not ready and is not selected. In dynamic mode another ready
+       thread may take the turn. A packet of t selected in the cycle before
+       is removed from R.
+   * - Park of t, wake for t
+     - The wake joins the parked packet's record. t is PARKED in the next
+       cycle and RUNNING in the one after, with its replay pending.
+   * - Park of t, store of t in E2
+     - The store is removed in E2 and sends no request. A memop first pass
+       removed there sends no lock-read and gets no write micro-op.
+   * - Selection of t, wake for t
+     - The selection stands. The wake is recorded for every packet of t
+       between E2 and W+1 and counts for the memop hold from the next cycle.
+   * - Selection of t, store of t in E2
+     - Both stand. The store rule only looks at R and E1.
+   * - Wake for t, store of t in E2
+     - The wake is recorded for the store's packet, whose request leaves in
+       this cycle.
+   * - Park of t, selection of u
+     - u is selected as if t were absent. A memop first pass of u is still
+       subject to the memop hold, which already counts t as woken if a wake
+       was recorded for its packet.
+   * - Park of t, wake for u
+     - Independent. The wake is recorded for the packets of u.
+   * - Park of t, store of u in E2
+     - The store of u leaves. Removal acts only on the packets of t.
+   * - Selection of u, wake for t
+     - The selection stands. If u's head is a new memop first pass, the hold
+       sees t as woken from the next cycle on.
+   * - Selection of u, store of t in E2
+     - Both stand.
+   * - Wake for t, store of u in E2
+     - Both stand. The wake is not recorded for u.
+
+Review cases
+~~~~~~~~~~~~
+
+A load of thread t issues at cycle 0 and a memop first pass of t at 3 in
+dynamic mode (the store rule allows 3 at the earliest). The load is answered
+RETRY in W at 5, its replay entry is written there, and its park is seen at
+6. At 6 the first pass is in E2 and is removed, so its lock-read never leaves,
+and t issues nothing. A packet of t selected at 5 is removed from R at 6. The
+first pass would have given its turn at 7 to the write micro-op, but it is no
+longer in E3, so no write micro-op issues. If the load commits and the first
+pass itself parks or faults in W at 8, its write micro-op, issued at 7, is in
+E1 at 9 and is removed there before its write-unlock can leave.
+
+Two threads loop on memops to one bank in interleaved mode. Owner A issues a
+first pass at 0 (lock-read in E2 at 3) and its write micro-op at 4
+(write-unlock in E2 at 7), and the memory wakes the retried threads at 8.
+Thread B issues at 1, is retried in W at 6, and its park is seen at 7. The
+wake at 8 makes B RUNNING at 9, and its replay is pending from then on. A
+skips its own turn at 8, the first after its write pass. B re-issues in its
+own turn at 9 or 13, and until then A's next first pass (at 12) is held
+because B counts as woken, so B's access reaches E2 ahead of A's next
+lock-read. If B's packet is still in
+E3, W or W+1 when the wake comes (a B packet issued later in dynamic mode),
+the wake is recorded for that packet and counts for the hold from the next
+cycle, before the park is seen.
 
 Fetch and decode
 ----------------
@@ -217,8 +337,8 @@ Park and replay
 ---------------
 
 A packet whose access is answered RETRY, with no ERROR, parks: it writes
-nothing, its thread's younger packets are removed, fetch is redirected to the
-packet's address, and the thread is PARKED until its wake. Each ``eel_du``
+nothing, its thread's younger packets are removed in W+1, fetch is redirected
+to the packet's address, and the thread is PARKED until its wake. Each ``eel_du``
 keeps one replay entry per thread, a done bit and 64 bits of load data. When a
 packet parks, a load of it that was answered OK sets the done bit and keeps
 its data. Only the replay uses the entry: the thread's first packet to reach E2
@@ -234,11 +354,17 @@ A memop packet has one access. Its first pass issues only in the thread's own
 turn and sends a lock-read in E2. Exactly four cycles later, in the thread's
 next own turn, ``eel_sched`` inserts the write micro-op (``mwr``), which
 computes the new value in E1 and sends the write-unlock in E2, so the lock is
-held from one E2 to the next. The write micro-op is removed with the younger
-packets if the first pass parks or faults.
+held from one E2 to the next. The write micro-op is cancelled whenever its first
+pass is removed. The first pass's own park or fault is seen while the write
+micro-op is in E1, and removes it there. A first pass removed with the younger
+packets of an older packet leaves E3 empty, and no write micro-op issues, or
+it is removed together with a write micro-op already in R.
 
-The write micro-op is a ``pkt_t`` with ``mwr`` set, the memop slot's micro-op
-and empty scoreboard masks. It is issued while the first pass is in E3, takes
+The write micro-op is a ``ppkt_t`` with ``mwr`` set, ``is_wait`` copied from
+the first pass, the first pass's memop slot (``pslot_t``) in the same slot and
+empty scoreboard masks. The memop slot is the D slot whose word has group 01
+and form 11 (bits 27:24 = 0111), as a memop packet holds one access. The R
+decoder decodes it like any slot and keeps ``mwr``. It is issued while the first pass is in E3, takes
 the turn without a ready check and pops nothing from fetch. The thread issues
 nothing else between the two passes, and a redirect does not remove the write
 micro-op. ``eel_du`` reads no register for it. The data of an OK lock-read is
@@ -258,8 +384,8 @@ To bound starvation, a new memop first pass is held while another thread has
 been woken and has not re-issued its parked packet. The hold rests on these
 rules, each found necessary by the protocol model (``doc/models.rst``):
 
-* A thread counts as woken from the cycle its wake is recorded, also while its
-  packet is still between E2 and W, until it re-issues or commits.
+* A thread counts as woken while a wake is recorded for its packet in E3, W or
+  W+1, before the park is seen, and after that until it re-issues or commits.
 * A woken thread may always re-issue its own parked memop, even while another
   thread is woken, or two woken memop threads deadlock.
 * A thread issues no memop first pass in its first own turn after its own
@@ -276,8 +402,9 @@ Interrupts and debug access
 
 ``eel_ctl`` registers the sampled lines in cycle 0 and the routed request of
 each thread (``irq_req_o``, a valid bit and the line) in cycle 1. ``eel_sched``
-then holds the thread's issue and sends an entry micro-op (``pkt_t.irq``, with
-the line in ``uop[0].imm[4:0]``) down the pipe behind the thread's older
+then holds the thread's issue and sends an entry micro-op (``ppkt_t.irq``,
+with the line in ``slot[0].word[4:0]``, which the R decoder places in
+``uop[0].imm[4:0]``) down the pipe behind the thread's older
 packets. The micro-op takes a turn of any thread but the reserved one, and
 the reserved thread sends it only in its own turn or the turn after. It waits
 while a memop first pass still owes its write micro-op. A parked thread, or a
@@ -297,7 +424,9 @@ every older packet of the thread but a write micro-op has left W, ``eel_sched``
 asks for the buffer as the thread's head (``vec_sel_o``), and the thread's own
 turn issues the handler's first packet from it. Waiting for the older packets
 keeps a packet that parks from removing a handler packet that has already
-emptied the buffer. Fetch then restarts the thread behind that packet with the
+emptied the buffer. A packet in W still counts, and its park, seen in W+1,
+blocks the thread's issue there. This costs no own turn, because W+1 of a
+packet issued in an own turn is never an own turn. Fetch then restarts the thread behind that packet with the
 running loop state of ``eel_flow``. In W, the entry keeps the younger packets
 only if the handler packet came from the buffer for the current vector.
 Otherwise ``wdec_o`` marks the micro-op with ``exc``, which removes the younger
@@ -334,17 +463,23 @@ is ready, without a second micro-op.
        memop write pass
    * - 6 at the latest
      - Last older packet that can park or fault passes W
+   * - 7 at the latest
+     - Its registered decision is seen
    * - 5 to 9
      - Handler packet issues from the vector buffer in the next own turn
 
 A micro-op that is removed by an older packet's redirect is sent again, which
 adds up to four cycles. A packet of the reserved thread that parks was issued
-in an own turn no later than cycle 1, so it passes W by cycle 6 and the next
-own turn falls in cycle 9 at the latest. ``IrqLatency`` in ``eel_sched`` checks
+in an own turn no later than cycle 1, so it passes W by cycle 6, its decision
+is seen at 7, and the next own turn falls in cycle 9 at the latest. ``IrqLatency`` in ``eel_sched`` checks
 the 12-cycle bound.
 
-A debug access of a halted thread is a micro-op with ``pkt_t.dbg`` set, which
-``eel_sched`` issues in the thread's turn from ``dbg_req_o`` of ``eel_ctl``.
+A debug access of a halted thread is a micro-op with ``ppkt_t.dbg`` set, which
+``eel_sched`` issues in the thread's turn from ``dbg_req_o`` of ``eel_ctl``. It
+carries ``dbg_write``, ``dbg_cr`` and ``dbg_num``, the write data in
+``slot[0].word`` and, for a read, the read operand in ``slot[0].a``.
+``eel_sched`` sets the scoreboard masks, and the R decoder builds the
+micro-op below.
 ``eel_flow`` answers with ``dbg_rsp_o`` when it commits. The micro-op changes
 neither PC nor the trace.
 

@@ -3,7 +3,7 @@ module eel_sched_fv
 (
   input logic                             clk_i,
   input logic          [MaxThreads-1:0] head_valid_i,
-  input pkt_t          [MaxThreads-1:0] head_pkt_i,
+  input ppkt_t         [MaxThreads-1:0] head_pkt_i,
   input redirect_t                        redirect_i,
   input wdec_t                            wdec_i,
   input logic          [MaxThreads-1:0] wake_i,
@@ -47,7 +47,7 @@ module eel_sched_fv
 
   logic                                   pop_valid;
   tid_t                                   pop_tid;
-  pkt_t                                   r_pkt;
+  ppkt_t                                  r_pkt;
   pipe_t                                  pipe;
   thread_state_e [MaxThreads-1:0]         state;
   logic          [MaxThreads-1:0]         fetch_en;
@@ -95,10 +95,24 @@ module eel_sched_fv
     end
   end
 
-  // eel_flow decides only the packet in W, with exactly one outcome
+  // the registered decision names the packet that left W in the last cycle,
+  // with exactly one outcome
+  logic w_valid_q;
+  tid_t w_tid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      w_valid_q <= 1'b0;
+      w_tid_q   <= '0;
+    end else begin
+      w_valid_q <= pipe[StW].valid;
+      w_tid_q   <= pipe[StW].tid;
+    end
+  end
+
   always_comb begin
     if (rst_n && wdec_i.valid) begin
-      assume (pipe[StW].valid && wdec_i.tid == pipe[StW].tid);
+      assume (w_valid_q && wdec_i.tid == w_tid_q);
       assume (32'(wdec_i.commit) + 32'(wdec_i.park) + 32'(wdec_i.exc) == 32'd1);
     end
   end
@@ -150,47 +164,58 @@ module eel_sched_fv
   end
 
   // shadow pipeline
-  // A write micro-op is not removed by a redirect, because its first pass has
-  // already locked the bank.
+  // The registered decision removes the thread's packets in R to W in the
+  // cycle it is seen. A write micro-op is not removed by a redirect, because
+  // its first pass has already locked the bank.
   shadow_t [NumStages-1:0] shadow;
   shadow_t [NumStages-1:0] shadow_q;
   shadow_t [NumStages-1:0] shadow_d;
   logic    [NumStages-1:0] shadow_live;
+  shadow_t                 decided_q;
 
   always_comb begin
     shadow      = shadow_q;
     shadow[StR] = entry;
     for (int s = 0; s < NumStages; s++) begin
-      shadow_live[s] = shadow[s].valid &&
+      shadow_live[s] = shadow[s].valid && !wdec_hit[shadow[s].tid] &&
                        !(s <= StE1 && redirect_hit[shadow[s].tid] && !shadow[s].mwr);
     end
 
     shadow_d = '0;
     for (int s = StE1; s < NumStages; s++) begin
       shadow_d[s]       = shadow[s-1];
-      shadow_d[s].valid = shadow_live[s-1] && !wdec_hit[shadow[s-1].tid];
+      shadow_d[s].valid = shadow_live[s-1];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      shadow_q <= '0;
+      shadow_q  <= '0;
+      decided_q <= '0;
     end else begin
-      shadow_q <= shadow_d;
+      shadow_q        <= shadow_d;
+      decided_q       <= shadow[StW];
+      decided_q.valid <= shadow_live[StW];
     end
   end
 
   // a wait is reported only for a committed packet that holds one
   always_comb begin
     if (rst_n && wdec_i.valid && wdec_i.is_wait) begin
-      assume (wdec_i.commit && shadow[StW].is_wait);
+      assume (wdec_i.commit && decided_q.is_wait);
     end
   end
 
   // stage occupancy follows the removal rules
   always_comb begin
     if (rst_n) begin
-      assert (u_dut.turn_q == turn);
+      assert (u_dut.u_issue.turn_q == turn);
+      assert (w_valid_q == decided_q.valid);
+      assert (u_dut.dec_valid_q == decided_q.valid);
+      assert (!decided_q.valid || u_dut.dec_tid_q == decided_q.tid);
+      assert (!decided_q.valid || u_dut.dec_wait_q == decided_q.is_wait);
+      assert (!decided_q.valid || decided_q.cycle == cycle_q - cycle_t'(NumStages + 1));
+      assert (!decided_q.valid || int'(decided_q.tid) < NumThreads);
       for (int s = 0; s < NumStages; s++) begin
         assert (pipe[s].valid == shadow_live[s]);
         assert (!shadow_live[s] || pipe[s].tid == shadow[s].tid);
@@ -203,16 +228,16 @@ module eel_sched_fv
         assert (!shadow[s].valid || state[shadow[s].tid] == TS_RUNNING || shadow[s].dbg ||
                 shadow[s].irq);
       end
-      assert (!shadow[StE1].valid || u_dut.far_e1_q.wr == shadow[StE1].wr_long);
-      assert (!shadow[StE1].valid || u_dut.far_e1_q.pwr == shadow[StE1].pwr_long);
-      assert (!shadow[StE1].valid || u_dut.far_e1_q.usr_wr == shadow[StE1].usr_wr);
-      assert (!shadow[StE1].valid || u_dut.far_e1_q.hist_wr == shadow[StE1].hist_wr);
-      assert (!shadow[StE1].valid || u_dut.far_e1_q.cr_wr == shadow[StE1].cr_wr);
-      assert (!shadow[StE2].valid || u_dut.far_e2_q.wr == shadow[StE2].wr_long);
-      assert (!shadow[StE2].valid || u_dut.far_e2_q.pwr == shadow[StE2].pwr_long);
-      assert (!shadow[StE2].valid || u_dut.far_e2_q.usr_wr == shadow[StE2].usr_wr);
-      assert (!shadow[StE2].valid || u_dut.far_e2_q.hist_wr == shadow[StE2].hist_wr);
-      assert (!shadow[StE2].valid || u_dut.far_e2_q.cr_wr == shadow[StE2].cr_wr);
+      assert (!shadow[StE1].valid || u_dut.u_issue.far_e1_q.wr == shadow[StE1].wr_long);
+      assert (!shadow[StE1].valid || u_dut.u_issue.far_e1_q.pwr == shadow[StE1].pwr_long);
+      assert (!shadow[StE1].valid || u_dut.u_issue.far_e1_q.usr_wr == shadow[StE1].usr_wr);
+      assert (!shadow[StE1].valid || u_dut.u_issue.far_e1_q.hist_wr == shadow[StE1].hist_wr);
+      assert (!shadow[StE1].valid || u_dut.u_issue.far_e1_q.cr_wr == shadow[StE1].cr_wr);
+      assert (!shadow[StE2].valid || u_dut.u_issue.far_e2_q.wr == shadow[StE2].wr_long);
+      assert (!shadow[StE2].valid || u_dut.u_issue.far_e2_q.pwr == shadow[StE2].pwr_long);
+      assert (!shadow[StE2].valid || u_dut.u_issue.far_e2_q.usr_wr == shadow[StE2].usr_wr);
+      assert (!shadow[StE2].valid || u_dut.u_issue.far_e2_q.hist_wr == shadow[StE2].hist_wr);
+      assert (!shadow[StE2].valid || u_dut.u_issue.far_e2_q.cr_wr == shadow[StE2].cr_wr);
       assert (!pop_valid || int'(pop_tid) < NumThreads);
       assert (!pop_valid || state[pop_tid] == TS_RUNNING);
     end
@@ -287,6 +312,8 @@ module eel_sched_fv
         wait_in_flight[t] |= shadow[s].valid && shadow[s].tid == tid_t'(t) && shadow[s].is_wait;
         irq_in_flight[t]  |= shadow[s].valid && shadow[s].tid == tid_t'(t) && shadow[s].irq;
       end
+      // a wait stays pending until its decision is seen
+      wait_in_flight[t] |= decided_q.valid && decided_q.tid == tid_t'(t) && decided_q.is_wait;
     end
   end
 
@@ -366,8 +393,8 @@ module eel_sched_fv
   always_comb begin
     if (rst_n) begin
       for (int t = 0; t < MaxThreads; t++) begin
-        assert (!u_dut.halt_q[t] || halt_pending_q[t]);
-        assert (!u_dut.step_q[t] || stepping_q[t]);
+        assert (!u_dut.u_thread.halt_q[t] || halt_pending_q[t]);
+        assert (!u_dut.u_thread.step_q[t] || stepping_q[t]);
       end
       for (int s = StR; s <= StE2; s++) begin
         assert (!(cfg_age == 2'd3 && sched_cfg_i.resv_en && shadow[s].valid && !shadow[s].irq &&

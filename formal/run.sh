@@ -3,7 +3,7 @@
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-out="$root/build/formal"
+out=${FORMAL_BUILD:-$root/build/formal}
 limit=${FORMAL_TIMEOUT:-600}
 export TMPDIR=/tmp
 
@@ -17,8 +17,8 @@ proofs=(
 
 # proof name, file, original text, planted text
 faults=(
-  "sched_resv|rtl/eel_sched.sv|!(sched_cfg_i.resv_en \&\& sched_cfg_i.resv_tid == turn_q);|1'b1;"
-  "sched_scoreboard|rtl/eel_sched.sv|if (in_e2\[t\]) begin|if (1'b0) begin"
+  "sched_resv|rtl/eel_sched_issue.sv|!(sched_cfg_i.resv_en \&\& sched_cfg_i.resv_tid == turn_q);|1'b1;"
+  "sched_scoreboard|rtl/eel_sched_issue.sv|if (in_e2_i\[t\]) begin|if (1'b0) begin"
   "regfile_commit|rtl/eel_regfile.sv|if (commit \&\& w_own \&\& w_pred_en\[k\]) begin|if (w_own \&\& w_pred_en[k]) begin"
   "flow_commit|rtl/eel_flow.sv|\&\& !data_err \&\& !data_retry;|\&\& !data_err;"
 )

@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import os
 import pathlib
 import subprocess
 import sys
@@ -6,37 +7,49 @@ import sys
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 RTL = ROOT / "rtl"
-BUILD = ROOT / "build" / "sched" / "mut"
+BUILD = pathlib.Path(os.environ.get("SCHED_MUTANT_BUILD", ROOT / "build" / "sched" / "mut"))
 
 MUTANTS = {
-    "no_e2_hazard": ("      if (in_e2[t]) begin\n", "      if (1'b0) begin\n"),
-    "short_as_long": ("reg_busy |= r_pkt_q.wr_short | r_pkt_q.wr_long;", "reg_busy |= r_pkt_q.wr_long;"),
-    "store_rule_r_only": ("&& (in_r[t] || in_e1[t])) begin", "&& (in_r[t])) begin"),
-    "resv_steal": ("      steal_cand[sched_cfg_i.resv_tid] = 1'b0;", ""),
-    "give_resv_turn": ("!(sched_cfg_i.resv_en && sched_cfg_i.resv_tid == turn_q);", "1'b1;"),
-    "no_rotation": ("        last_steal_q <= sel_tid;", ""),
-    "no_wait_hold": ("                 !wait_hold[t] &&", "                 1'b1 &&"),
-    "no_step_hold": ("                 !(step_q[t] && in_flight[t]);", "                 1'b1;"),
-    "lose_wake": ("<= wake_e3_q || wake_i[tid_q[StE3]];", "<= wake_e3_q;"),
-    "no_wdec_e3_kill": ("valid_d[s] = live[s-1] && !wdec_kill[tid_q[s-1]];",
-                        "valid_d[s] = live[s-1] && (s == StW || !wdec_kill[tid_q[s-1]]);"),
-    "no_memop_hold": ("memop_hold[t] = memop_head[t] && !replay_q[t]", "memop_hold[t] = 1'b0 && !replay_q[t]"),
-    "memop_steal": ("steal_cand = ready & ~memop_head;", "steal_cand = ready;"),
-    "hold_own_replay": ("memop_head[t] && !replay_q[t] && |others", "memop_head[t] && |others"),
+    "no_e2_hazard": ("eel_sched_issue.sv", "      if (in_e2_i[t]) begin\n", "      if (1'b0) begin\n"),
+    "short_as_long": ("eel_sched_issue.sv", "reg_busy |= r_pkt_i.wr_short | r_pkt_i.wr_long;",
+                      "reg_busy |= r_pkt_i.wr_long;"),
+    "store_rule_r_only": ("eel_sched_issue.sv", "&& (in_r_i[t] || in_e1_i[t])) begin", "&& (in_r_i[t])) begin"),
+    "resv_steal": ("eel_sched_issue.sv", "      steal_cand[sched_cfg_i.resv_tid] = 1'b0;", ""),
+    "give_resv_turn": ("eel_sched_issue.sv", "!(sched_cfg_i.resv_en && sched_cfg_i.resv_tid == turn_q);",
+                       "1'b1;"),
+    "no_rotation": ("eel_sched_issue.sv", "        last_steal_q <= sel_tid;", ""),
+    "no_wait_hold": ("eel_sched.sv", "                wait_hold[t] ||", "                1'b0 ||"),
+    "no_step_hold": ("eel_sched.sv", "                (step[t] && in_flight[t]);", "                1'b0;"),
+    "lose_wake": ("eel_sched.sv", "<= wake_e3_q || wake_i[tid_q[StE3]];", "<= wake_e3_q;"),
+    "lose_late_wake": ("eel_sched.sv", "<= wake_w_q || wake_i[tid_q[StW]];", "<= wake_w_q;"),
+    "no_w_kill": ("eel_sched.sv", "      live[s] = valid_q[s] && !wdec_kill[tid_q[s]];",
+                  "      live[s] = valid_q[s] && (s == StW || !wdec_kill[tid_q[s]]);"),
+    "issue_on_kill": ("eel_sched.sv", "                wdec_kill[t] ||", "                1'b0 ||"),
+    "decided_not_in_flight": ("eel_sched.sv", "      in_flight[t] = decided;", "      in_flight[t] = 1'b0;"),
+    "decided_wait_lost": ("eel_sched.sv", "      wait_hold[t] = decided && dec_wait_q;", "      wait_hold[t] = 1'b0;"),
+    "no_decided_woken": ("eel_sched.sv", "(dec_valid_q && dec_tid_q == tid_t'(t) && wake_dec_q);", "1'b0;"),
+    "no_memop_hold": ("eel_sched_issue.sv", "memop_hold[t] = memop_head[t] &&", "memop_hold[t] = 1'b0 &&"),
+    "memop_steal": ("eel_sched_issue.sv", "steal_cand = ready & ~memop_head;", "steal_cand = ready;"),
+    "hold_own_replay": ("eel_sched_issue.sv", "((!replay_i[t] && |others) || after_write_q[t])",
+                        "(|others || after_write_q[t])"),
 }
 
 
-def run(name, old, new):
-    source = (RTL / "eel_sched.sv").read_text()
+UNIT = ["eel_sched_issue.sv", "eel_sched_thread.sv", "eel_sched_irq.sv", "eel_sched.sv"]
+
+
+def run(name, file, old, new):
+    source = (RTL / file).read_text()
     if source.count(old) != 1:
         return f"{name}: pattern not found"
     work = BUILD / name
     work.mkdir(parents=True, exist_ok=True)
-    (work / "eel_sched.sv").write_text(source.replace(old, new))
+    (work / file).write_text(source.replace(old, new))
+    sources = [str(work / f) if f == file else str(RTL / f) for f in UNIT]
     build = subprocess.run(
         ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-I" + str(RTL),
          "--timescale", "1ns/1ps", "--top-module", "tb_sched", "-j", "2", "--Mdir", str(work / "obj"),
-         "-o", "Vtb", str(RTL / "eel_pkg.sv"), str(work / "eel_sched.sv"), str(HERE / "tb_sched.sv")],
+         "-o", "Vtb", str(RTL / "eel_pkg.sv"), *sources, str(HERE / "tb_sched.sv")],
         capture_output=True, text=True)
     if build.returncode != 0:
         return f"{name}: build failed"
@@ -49,7 +62,7 @@ def run(name, old, new):
 
 
 def main():
-    results = [run(name, old, new) for name, (old, new) in MUTANTS.items()]
+    results = [run(name, *mutant) for name, mutant in MUTANTS.items()]
     for line in results:
         print(line)
     return 0 if all(": killed" in line for line in results) else 1
