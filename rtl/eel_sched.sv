@@ -639,8 +639,9 @@ module eel_sched
   `EEL_ASSERT(WriteOwnTurn, !write_slot || write_tid == turn)
   `EEL_ASSERT(WriteAfterFirst, valid_q[StR] && mwr_q[StR] |-> valid_q[StW] && first_q[StW]
                                && tid_q[StW] == tid_q[StR])
-  `EEL_ASSERT(WriteAfterCommit, valid_q[StE2] && mwr_q[StE2] |-> $past(
-                                wdec_i.valid && wdec_i.commit && wdec_i.tid == tid_q[StE1]))
+  // a first pass on a wrong path gets no decision, and its write micro-op goes on empty
+  `EEL_ASSERT(WriteCancelled, valid_q[StE2] && mwr_q[StE2] |-> $past(
+                              !(wdec_i.valid && !wdec_i.commit && wdec_i.tid == tid_q[StE1])))
   `EEL_ASSERT(WriteOnlyMemop, !write_slot || is_memop(
                              memop_e3_q.pslot.valid, memop_e3_q.pslot.sub,
                              memop_e3_q.pslot.word[27:24]))
