@@ -22,7 +22,9 @@ eel_agu.sv
 eel_du.sv
 // flow
 eel_flow_cond.sv
+eel_flow_branch.sv
 eel_flow_trace.sv
+eel_flow_commit.sv
 eel_flow.sv
 // ctl
 eel_ctl.sv

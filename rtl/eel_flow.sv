@@ -1,12 +1,16 @@
 module eel_flow
   import eel_pkg::*;
 #(
-  parameter int unsigned NUM_THREADS = 4
+  parameter int unsigned NUM_THREADS = 4,
+  parameter bit          TRACE = 1'b0
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
 
+  // the decoded packet serves every unit, and only the flow fields are read here
+  /* verilator lint_off UNUSEDSIGNAL */
   input  pkt_t                          r_pkt_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  pipe_t                         pipe_i,
 
   input  logic [NumPreds-1:0][7:0]      preds_i,
@@ -24,6 +28,7 @@ module eel_flow
 
   input  dstat_t [NumPorts-1:0]         dstat_w_i,
   output wdec_t                         wdec_o,
+  output wdec_t                         wdec_q_o,
 
   // halt and resume act on eel_sched only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -42,49 +47,21 @@ module eel_flow
   input  trace_st_t [NumPorts-1:0]      st_w_i,
   output trace_t                        trace_o,
 
-  input  vec_issue_t                    vec_issue_i = '0,
-  input  irq_req_t [MaxThreads-1:0]     irq_park_i = '0,
+  input  vec_issue_t                    vec_issue_i,
+  input  irq_req_t [MaxThreads-1:0]     irq_park_i,
   output logic [MaxThreads-1:0]         irq_ie_o,
   output logic [MaxThreads-1:0][31:0]   evb_o,
-  output logic [MaxThreads-1:0][3:0][31:0] run_o,
+  output loop_regs_t [MaxThreads-1:0]   run_o,
   output dbg_rsp_t                      dbg_rsp_o
 );
 
   `include "eel_assert.svh"
 
-  localparam int unsigned NumLoopRegs = 4;
-  localparam int unsigned LoopSa0 = 0;
-  localparam int unsigned LoopLc0 = 1;
-  localparam int unsigned LoopSa1 = 2;
-  localparam int unsigned LoopLc1 = 3;
-
-  typedef logic [NumLoopRegs-1:0][31:0] loop_regs_t;
   typedef logic [MaxThreads-1:0] thread_vec_t;
 
   localparam thread_vec_t ThreadMask = thread_vec_t'((1 << NUM_THREADS) - 1);
 
-  // per-packet flow state carried from E1 to W
-  typedef struct packed {
-    logic                    doomed;
-    logic                    mwr;
-    logic                    memop;
-    logic                    dbg;
-    logic                    irq;
-    logic [31:0]             pc;
-    logic [31:0]             next_pc;
-    logic [NumLoopRegs-1:0]  loop_wr;
-    loop_regs_t              loop_val;
-    logic                    fault;
-    logic                    trap;
-    logic [15:0]             cause;
-    logic [6:0]              vector;
-    logic                    is_wait;
-    logic                    rte;
-    logic                    cr_en;
-    cr_num_e                 cr_num;
-  } flow_stage_t;
-
-  // architectural state
+  // architectural state, kept by the commit
   logic [MaxThreads-1:0][31:0]  pc_q;
   loop_regs_t [MaxThreads-1:0]  loop_q;
   logic [MaxThreads-1:0][31:0]  elr_q;
@@ -101,38 +78,72 @@ module eel_flow
   logic [MaxThreads-1:0][31:0]  owed_pc_d;
 
   // stage registers
-  // The whole packet is staged into E1 and synthesis keeps only the fields used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  pkt_t                         e1_pkt_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [31:0]                  e1_offset_pc_q;
-  logic                         e1_offset_match_q;
-  logic                         e1_seq_match_q;
+  flow_pkt_t                    e1_pkt_q;
+  flow_cond_t                   e1_cond_q;
   flow_stage_t                  e2_q;
   flow_stage_t                  e3_q;
   flow_stage_t                  w_q;
 
   assign pc_o = pc_q;
+  assign evb_o = evb_q;
+  assign run_o = run_q;
 
-  // R: branch and loop start targets
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      irq_ie_o[t] = status_q[t][0];
+    end
+  end
+
+  // R: flow fields and slot conditions
 
   /* verilator lint_off UNUSEDSIGNAL */
   uop_t r_flow_uop;
   /* verilator lint_on UNUSEDSIGNAL */
+  flow_pkt_t  r_pkt;
+  flow_cond_t r_cond;
 
   assign r_flow_uop = r_pkt_i.uop[r_pkt_i.flow_slot];
+
+  always_comb begin
+    r_pkt.pc = r_pkt_i.pc;
+    r_pkt.seq_pc = r_pkt_i.seq_pc;
+    r_pkt.next_pc = r_pkt_i.next_pc;
+    r_pkt.offset_pc = r_pkt_i.pc + r_flow_uop.imm;
+    r_pkt.loop_end = r_pkt_i.loop_end;
+    r_pkt.fetch_err = r_pkt_i.fetch_err;
+    r_pkt.illegal = r_pkt_i.illegal;
+    r_pkt.is_trap = r_pkt_i.is_trap;
+    r_pkt.is_wait = r_pkt_i.is_wait;
+    r_pkt.mwr = r_pkt_i.mwr;
+    r_pkt.dbg = r_pkt_i.dbg;
+    r_pkt.irq = r_pkt_i.irq;
+    r_pkt.memop = r_pkt_i.has_memop;
+    r_pkt.has_flow = r_pkt_i.has_flow && r_flow_uop.cls == UC_FLOW;
+    r_pkt.flow_slot = r_pkt_i.flow_slot;
+    r_pkt.fl = r_flow_uop.fl;
+    r_pkt.b_imm = r_flow_uop.b_imm;
+    r_pkt.imm = r_flow_uop.imm;
+    r_pkt.d = r_flow_uop.d;
+    r_pkt.pd = r_flow_uop.pd;
+
+    for (int s = 0; s < NumSlots; s++) begin
+      r_cond.cond[s] = r_pkt_i.uop[s].cond;
+      r_cond.nop[s] = r_pkt_i.uop[s].cls == UC_NOP;
+      r_cond.writer[s] = r_pkt_i.uop[s].cls == UC_ALU && r_pkt_i.uop[s].pd_en &&
+                         !r_pkt_i.uop[s].pd_long;
+      r_cond.pd[s] = r_pkt_i.uop[s].pd;
+    end
+    r_cond.cmpj = r_pkt.has_flow && r_flow_uop.fl.op == FL_CMPJ;
+    r_cond.cmpj_pd = r_flow_uop.pd;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e1_pkt_q <= '0;
-      e1_offset_pc_q <= '0;
-      e1_offset_match_q <= 1'b0;
-      e1_seq_match_q <= 1'b0;
+      e1_cond_q <= '0;
     end else begin
-      e1_pkt_q <= r_pkt_i;
-      e1_offset_pc_q <= r_pkt_i.pc + r_flow_uop.imm;
-      e1_offset_match_q <= (r_pkt_i.pc + r_flow_uop.imm) == r_pkt_i.next_pc;
-      e1_seq_match_q <= r_pkt_i.seq_pc == r_pkt_i.next_pc;
+      e1_pkt_q <= r_pkt;
+      e1_cond_q <= r_cond;
     end
   end
 
@@ -143,11 +154,7 @@ module eel_flow
   logic        e1_doomed;
   logic        e1_fault_pkt;
   logic        e1_act;
-  /* verilator lint_off UNUSEDSIGNAL */
-  uop_t        e1_flow;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0]  e1_fs;
-  logic        e1_has_flow;
   flow_op_e    e1_fop;
   logic [31:0] e1_rs;
   logic [31:0] e1_rt;
@@ -162,11 +169,9 @@ module eel_flow
   assign e1_fault_pkt = e1_pkt_q.fetch_err || e1_pkt_q.illegal || e1_pkt_q.is_trap;
   assign e1_act = e1_live && !e1_doomed && !e1_fault_pkt && !e1_pkt_q.mwr && !e1_pkt_q.irq;
   assign e1_fs = e1_pkt_q.flow_slot;
-  assign e1_flow = e1_pkt_q.uop[e1_fs];
-  assign e1_has_flow = e1_pkt_q.has_flow && e1_flow.cls == UC_FLOW;
-  assign e1_fop = e1_flow.fl.op;
+  assign e1_fop = e1_pkt_q.fl.op;
   // a debug write from the control port carries its value in imm
-  assign e1_rs = (e1_pkt_q.dbg && e1_flow.b_imm) ? e1_flow.imm : opnd_i[e1_fs].a[31:0];
+  assign e1_rs = (e1_pkt_q.dbg && e1_pkt_q.b_imm) ? e1_pkt_q.imm : opnd_i[e1_fs].a[31:0];
   assign e1_rt = opnd_i[e1_fs].b[31:0];
   assign e1_run = run_q[e1_tid];
 
@@ -179,13 +184,10 @@ module eel_flow
                    pipe_i[StW].tid == e1_tid;
 
   // compare of cmpjump
-  logic e1_cmpj;
   logic e1_cmpj_res;
 
-  assign e1_cmpj = e1_has_flow && e1_fop == FL_CMPJ;
-
   always_comb begin
-    unique case (e1_flow.fl.cmp)
+    unique case (e1_pkt_q.fl.cmp)
       2'd0: e1_cmpj_res = e1_rs == e1_rt;
       2'd1: e1_cmpj_res = $signed(e1_rs) > $signed(e1_rt);
       default: e1_cmpj_res = e1_rs > e1_rt;
@@ -198,12 +200,10 @@ module eel_flow
   eel_flow_cond u_cond (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .valid_i(pipe_i[StE1].valid),
-    .uop_i(e1_pkt_q.uop),
+    .valid_i(pipe_i[StE1].valid && !e1_pkt_q.illegal),
+    .cond_i(e1_cond_q),
     .preds_i(preds_i),
     .cmp_i(cmp_e1_i),
-    .cmpj_i(e1_cmpj),
-    .cmpj_pd_i(e1_flow.pd),
     .cmpj_res_i(e1_cmpj_res),
     .en_o(slot_en)
   );
@@ -213,95 +213,21 @@ module eel_flow
   assign req_ok_e1_o = !e1_pkt_q.illegal && !e1_pkt_q.fetch_err && !e1_pkt_q.is_trap &&
                        !(|misalign_e1_i) && !e1_doomed;
 
-  // branch resolution
-  logic        flow_en;
-  logic        taken;
-  logic [31:0] target;
-  logic        target_match;
+  // branch and loop resolution
+  flow_outcome_t outcome;
 
-  assign flow_en = e1_has_flow && slot_en[e1_fs];
-
-  always_comb begin
-    taken = 1'b0;
-    target = e1_offset_pc_q;
-    target_match = e1_offset_match_q;
-    if (e1_has_flow) begin
-      unique case (e1_fop)
-        FL_JUMP, FL_CALL: taken = flow_en;
-        FL_JUMPR, FL_CALLR: begin
-          taken = flow_en;
-          target = {e1_rs[31:2], 2'b00};
-          target_match = target == e1_pkt_q.next_pc;
-        end
-        FL_CMPJ: taken = e1_cmpj_res;
-        FL_RTE: begin
-          taken = 1'b1;
-          target = irq_fwd ? pc_q[e1_tid] : elr_q[e1_tid];
-          target_match = target == e1_pkt_q.next_pc;
-        end
-        default: taken = 1'b0;
-      endcase
-    end
-  end
-
-  // hardware loops
-  logic        lc0_above;
-  logic        lc1_above;
-  logic        back0;
-  logic        back1;
-  logic        exam1;
-  loop_regs_t  loop_after;
-  logic [NumLoopRegs-1:0] loop_wr;
-  logic [31:0] e1_next;
-  logic        next_match;
-
-  assign lc0_above = |e1_run[LoopLc0][31:1];
-  assign lc1_above = |e1_run[LoopLc1][31:1];
-  assign back0 = !taken && e1_pkt_q.loop_end[0] && lc0_above;
-  assign exam1 = !taken && e1_pkt_q.loop_end[1] && !back0;
-  assign back1 = exam1 && lc1_above;
-
-  always_comb begin
-    loop_after = e1_run;
-    loop_wr = '0;
-
-    if (!taken && e1_pkt_q.loop_end[0]) begin
-      loop_wr[LoopLc0] = 1'b1;
-      loop_after[LoopLc0] = lc0_above ? e1_run[LoopLc0] - 32'd1 : '0;
-    end
-    if (exam1) begin
-      loop_wr[LoopLc1] = 1'b1;
-      loop_after[LoopLc1] = lc1_above ? e1_run[LoopLc1] - 32'd1 : '0;
-    end
-
-    if (flow_en && e1_fop == FL_LOOP) begin
-      loop_wr[{e1_flow.fl.level, 1'b0}] = 1'b1;
-      loop_wr[{e1_flow.fl.level, 1'b1}] = 1'b1;
-      loop_after[{e1_flow.fl.level, 1'b0}] = e1_offset_pc_q;
-      loop_after[{e1_flow.fl.level, 1'b1}] = e1_flow.fl.regcount ? e1_rs :
-                                                                  {22'd0, e1_flow.fl.cnt};
-    end
-    if (flow_en && e1_fop == FL_TFRCR && e1_flow.fl.cr <= CR_LC1) begin
-      loop_wr[e1_flow.fl.cr[1:0]] = 1'b1;
-      loop_after[e1_flow.fl.cr[1:0]] = e1_rs;
-    end
-  end
-
-  always_comb begin
-    if (taken) begin
-      e1_next = target;
-      next_match = target_match;
-    end else if (back0) begin
-      e1_next = e1_run[LoopSa0];
-      next_match = e1_run[LoopSa0] == e1_pkt_q.next_pc;
-    end else if (back1) begin
-      e1_next = e1_run[LoopSa1];
-      next_match = e1_run[LoopSa1] == e1_pkt_q.next_pc;
-    end else begin
-      e1_next = e1_pkt_q.seq_pc;
-      next_match = e1_seq_match_q;
-    end
-  end
+  eel_flow_branch u_branch (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .valid_i(e1_act),
+    .pkt_i(e1_pkt_q),
+    .rs_i(e1_rs),
+    .run_i(e1_run),
+    .rte_pc_i(irq_fwd ? pc_q[e1_tid] : elr_q[e1_tid]),
+    .flow_en_i(slot_en[e1_fs]),
+    .cmpj_res_i(e1_cmpj_res),
+    .outcome_o(outcome)
+  );
 
   // early faults
   logic        e1_fault;
@@ -319,7 +245,7 @@ module eel_flow
       e1_cause = CauseIllegal;
       e1_vector = VecIllegal;
     end else if (e1_pkt_q.is_trap) begin
-      e1_cause = {e1_flow.fl.cnt[7:0], CauseTrap[7:0]};
+      e1_cause = {e1_pkt_q.fl.cnt[7:0], CauseTrap[7:0]};
       e1_vector = VecTrap;
     end else if (|misalign_e1_i) begin
       e1_cause = CauseMisalign;
@@ -333,7 +259,7 @@ module eel_flow
   logic [31:0] cr_read;
 
   always_comb begin
-    unique case (e1_flow.fl.cr)
+    unique case (e1_pkt_q.fl.cr)
       CR_SA0:    cr_read = e1_run[LoopSa0];
       CR_LC0:    cr_read = e1_run[LoopLc0];
       CR_SA1:    cr_read = e1_run[LoopSa1];
@@ -360,15 +286,15 @@ module eel_flow
   flow_res_t flow_res_q;
   logic      e1_tfrcr;
 
-  assign e1_tfrcr = flow_en && e1_fop == FL_TFRCR;
+  assign e1_tfrcr = outcome.flow_en && e1_fop == FL_TFRCR;
 
   always_comb begin
     flow_res_d = '0;
-    flow_res_d.valid = e1_act && e1_has_flow;
+    flow_res_d.valid = e1_act && e1_pkt_q.has_flow;
     flow_res_d.slot = e1_fs;
     flow_res_d.lane.pair = 1'b0;
-    flow_res_d.lane.id = e1_flow.d.id;
-    flow_res_d.pred.pd = e1_flow.pd;
+    flow_res_d.lane.id = e1_pkt_q.d.id;
+    flow_res_d.pred.pd = e1_pkt_q.pd;
     flow_res_d.pred.val = {8{e1_cmpj_res}};
     flow_res_d.pall = e1_rs;
     flow_res_d.usr = {31'd0, e1_rs[0]};
@@ -380,14 +306,14 @@ module eel_flow
       default:           flow_res_d.lane.data = {32'd0, e1_rs};
     endcase
 
-    if (flow_res_d.valid && flow_en) begin
-      flow_res_d.lane.en = e1_flow.d.en &&
+    if (flow_res_d.valid && outcome.flow_en) begin
+      flow_res_d.lane.en = e1_pkt_q.d.en &&
                            (e1_fop == FL_CALL || e1_fop == FL_CALLR || e1_fop == FL_TFRRC ||
                             e1_fop == FL_TFRCR);
-      flow_res_d.pred.en = e1_cmpj;
-      flow_res_d.pall_en = e1_tfrcr && e1_flow.fl.cr == CR_PREDS;
-      flow_res_d.usr_en = e1_tfrcr && e1_flow.fl.cr == CR_USR;
-      flow_res_d.hist_en = e1_tfrcr && e1_flow.fl.cr == CR_HIST;
+      flow_res_d.pred.en = e1_cond_q.cmpj;
+      flow_res_d.pall_en = e1_tfrcr && e1_pkt_q.fl.cr == CR_PREDS;
+      flow_res_d.usr_en = e1_tfrcr && e1_pkt_q.fl.cr == CR_USR;
+      flow_res_d.hist_en = e1_tfrcr && e1_pkt_q.fl.cr == CR_HIST;
     end
   end
 
@@ -410,18 +336,22 @@ module eel_flow
   always_comb begin
     loop_upd_d = '0;
     loop_upd_d.tid = e1_tid;
-    if (flow_en && e1_fop == FL_LOOP) begin
-      loop_upd_d.valid = e1_act && e1_flow.fl.regcount;
-      loop_upd_d.level = e1_flow.fl.level;
-    end else if (e1_tfrcr && e1_flow.fl.cr <= CR_LC1) begin
+    if (outcome.flow_en && e1_fop == FL_LOOP) begin
+      loop_upd_d.valid = e1_act && e1_pkt_q.fl.regcount;
+      loop_upd_d.level = e1_pkt_q.fl.level;
+    end else if (e1_tfrcr && e1_pkt_q.fl.cr <= CR_LC1) begin
       loop_upd_d.valid = e1_act;
-      loop_upd_d.level = e1_flow.fl.cr[1];
+      loop_upd_d.level = e1_pkt_q.fl.cr[1];
     end
-    loop_upd_d.sa = loop_upd_d.level ? loop_after[LoopSa1] : loop_after[LoopSa0];
-    loop_upd_d.lc = loop_upd_d.level ? loop_after[LoopLc1] : loop_after[LoopLc0];
+    loop_upd_d.sa = loop_upd_d.level ? outcome.loop_after[LoopSa1] :
+                                       outcome.loop_after[LoopSa0];
+    loop_upd_d.lc = loop_upd_d.level ? outcome.loop_after[LoopLc1] :
+                                       outcome.loop_after[LoopLc0];
   end
 
-  // a debug write of a halted thread leaves the fetch copy alone, start reloads it
+  // A debug write of a halted thread leaves the fetch copy alone, start
+  // reloads it. An update of a packet in E2 in its thread's park or fault
+  // cycle still goes out, and the redirect of the next cycle overwrites it.
   assign loop_upd_o.valid = loop_upd_q.valid && pipe_i[StE2].valid && !e2_q.dbg;
   assign loop_upd_o.tid = loop_upd_q.tid;
   assign loop_upd_o.level = loop_upd_q.level;
@@ -432,31 +362,31 @@ module eel_flow
   flow_stage_t e1_stage;
   logic        e1_redirect;
 
-  assign e1_redirect = e1_act && !next_match && !e1_pkt_q.dbg;
+  assign e1_redirect = e1_act && !outcome.next_match && !e1_pkt_q.dbg;
 
   always_comb begin
     e1_stage = '0;
     e1_stage.doomed = e1_doomed;
     e1_stage.mwr = e1_pkt_q.mwr;
-    e1_stage.memop = e1_pkt_q.has_memop;
+    e1_stage.memop = e1_pkt_q.memop;
     e1_stage.dbg = e1_pkt_q.dbg;
     e1_stage.irq = e1_pkt_q.irq;
     e1_stage.pc = e1_pkt_q.pc;
-    e1_stage.next_pc = e1_pkt_q.is_trap ? e1_pkt_q.seq_pc : e1_next;
-    e1_stage.loop_wr = e1_act ? loop_wr : '0;
+    e1_stage.next_pc = e1_pkt_q.is_trap ? e1_pkt_q.seq_pc : outcome.next;
+    e1_stage.loop_wr = e1_act ? outcome.loop_wr : '0;
     // A trap carries its next packet address for ELR, and a write to ELR up to
     // SCHED carries its value in place of SA0, which such a packet never writes.
-    e1_stage.loop_val = loop_after;
+    e1_stage.loop_val = outcome.loop_after;
     e1_stage.fault = e1_fault;
     e1_stage.trap = e1_pkt_q.is_trap && !e1_pkt_q.fetch_err && !e1_pkt_q.illegal;
-    e1_stage.cause = e1_pkt_q.irq ? (CauseIrq | 16'(e1_pkt_q.uop[0].imm[IrqLineW-1:0])) : e1_cause;
+    e1_stage.cause = e1_pkt_q.irq ? (CauseIrq | 16'(e1_pkt_q.imm[IrqLineW-1:0])) : e1_cause;
     e1_stage.vector = e1_vector;
     e1_stage.is_wait = e1_pkt_q.is_wait;
-    e1_stage.rte = flow_en && e1_fop == FL_RTE;
-    e1_stage.cr_en = e1_tfrcr && e1_flow.fl.cr >= CR_ELR && e1_flow.fl.cr <= CR_SCHED;
-    e1_stage.cr_num = cr_num_e'(e1_flow.fl.cr);
+    e1_stage.rte = outcome.flow_en && e1_fop == FL_RTE;
+    e1_stage.cr_en = e1_tfrcr && e1_pkt_q.fl.cr >= CR_ELR && e1_pkt_q.fl.cr <= CR_SCHED;
+    e1_stage.cr_num = cr_num_e'(e1_pkt_q.fl.cr);
     if (e1_stage.cr_en) begin
-      unique case (e1_flow.fl.cr)
+      unique case (e1_pkt_q.fl.cr)
         CR_EVB:    e1_stage.loop_val[LoopSa0] = {e1_rs[31:7], 7'd0};
         CR_STATUS: e1_stage.loop_val[LoopSa0] = {31'd0, e1_rs[0]};
         CR_SCHED:  e1_stage.loop_val[LoopSa0] = {28'd0, e1_rs[3:0]};
@@ -481,135 +411,56 @@ module eel_flow
     end
   end
 
-  // W: decision
+  // W: decision, entry and architectural state
 
+  logic        w_redirect;
+  logic [31:0] w_redirect_pc;
+  logic        dbg_commit;
   tid_t        w_tid;
-  logic        w_valid;
-  logic        data_err;
-  logic        data_retry;
-  logic        w_exc;
-  logic        w_park;
-  logic        w_commit;
-  logic        w_kill;
-  logic [31:0] w_cr_val;
-  logic        w_retry;
-  logic        park_entry;
-  logic [15:0] park_cause;
-  logic        w_irq;
-  logic        irq_take;
-  logic        irq_keep;
-  logic        irq_kill;
 
-  assign w_cr_val = w_q.loop_val[LoopSa0];
   assign w_tid = pipe_i[StW].tid;
-  assign w_valid = pipe_i[StW].valid && !w_q.doomed && !w_q.irq;
 
-  always_comb begin
-    data_err = 1'b0;
-    data_retry = 1'b0;
-    for (int p = 0; p < NumPorts; p++) begin
-      data_err |= dstat_w_i[p].active && dstat_w_i[p].code == RSP_ERROR;
-      data_retry |= dstat_w_i[p].active && dstat_w_i[p].code == RSP_RETRY;
-    end
-  end
-
-  // A packet that would park while its thread's interrupt is pending takes the
-  // entry instead, with ELR at the packet, to avoid a second pass of the entry
-  // micro-op after the abandon.
-  assign w_exc = w_valid && (w_q.fault || data_err);
-  assign w_retry = w_valid && !w_q.fault && !data_err && data_retry;
-  assign w_park = w_retry && !irq_park_i[w_tid].valid;
-  assign park_entry = w_retry && irq_park_i[w_tid].valid;
-  assign park_cause = CauseIrq | 16'(irq_park_i[w_tid].line);
-  assign w_commit = w_valid && !w_q.fault && !data_err && !data_retry;
-  assign w_kill = w_exc || w_retry;
-
-  assign wdec_o.valid = w_valid || irq_kill;
-  assign wdec_o.tid = w_tid;
-  assign wdec_o.commit = w_commit;
-  assign wdec_o.park = w_park;
-  assign wdec_o.exc = w_exc || irq_kill || park_entry;
-  assign wdec_o.is_wait = w_commit && w_q.is_wait;
-  assign wdec_o.cause = park_entry ? park_cause :
-                        w_q.fault || irq_take ? w_q.cause : CauseDataErr;
-  assign wdec_o.pc = w_q.pc;
-
-  // interrupt entry micro-op
-  // The entry takes effect when the micro-op reaches W, after every older
-  // packet of the thread. The younger packets and fetch are kept only when
-  // the handler's first packet was already issued from the vector buffer for
-  // the vector that is current now. Otherwise they are removed and fetch is
-  // sent to the vector, or back to the next packet when IE was cleared.
-  thread_vec_t fast_q;
-  thread_vec_t fast_d;
-  logic [MaxThreads-1:0][31:0] fast_pc_q;
-  logic [MaxThreads-1:0][31:0] fast_pc_d;
-
-  assign w_irq = pipe_i[StW].valid && !w_q.doomed && w_q.irq;
-  assign irq_take = w_irq && status_q[w_tid][0];
-  assign irq_keep = irq_take && fast_q[w_tid] && fast_pc_q[w_tid] == {evb_q[w_tid][31:7], VecIrq};
-  assign irq_kill = w_irq && !irq_keep;
-
-  always_comb begin
-    for (int t = 0; t < MaxThreads; t++) begin
-      fast_d[t] = fast_q[t];
-      fast_pc_d[t] = fast_pc_q[t];
-      if (vec_issue_i.valid && vec_issue_i.tid == tid_t'(t)) begin
-        fast_d[t] = 1'b1;
-        fast_pc_d[t] = vec_issue_i.pc;
-      end
-      // a doomed micro-op ends the claim as well
-      if (((pipe_i[StW].valid && w_q.irq) || w_kill) && w_tid == tid_t'(t)) begin
-        fast_d[t] = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fast_q <= '0;
-      fast_pc_q <= '0;
-    end else begin
-      fast_q <= fast_d;
-      fast_pc_q <= fast_pc_d;
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < MaxThreads; t++) begin
-      irq_ie_o[t] = status_q[t][0];
-    end
-  end
-
-  assign evb_o = evb_q;
-  assign run_o = run_q;
-
-  // exception entry
-  logic        entry;
-  logic [15:0] entry_cause;
-  logic [6:0]  entry_vector;
-  logic [31:0] entry_elr;
-  logic [31:0] entry_pc;
-  logic        arch_commit;
-
-  assign entry = w_exc || irq_take || park_entry;
-  assign entry_cause = irq_take ? w_q.cause : wdec_o.cause;
-  assign entry_vector = irq_take || park_entry ? VecIrq : w_q.fault ? w_q.vector : VecDataErr;
-  assign entry_elr = irq_take ? pc_q[w_tid] : w_q.fault && w_q.trap ? w_q.next_pc : w_q.pc;
-  assign entry_pc = {evb_q[w_tid][31:7], entry_vector};
-  assign arch_commit = w_commit && !w_q.mwr;
+  eel_flow_commit #(
+    .NUM_THREADS(NUM_THREADS),
+    .TRACE(TRACE)
+  ) u_commit (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .pipe_i(pipe_i),
+    .w_i(w_q),
+    .dstat_w_i(dstat_w_i),
+    .wdec_o(wdec_o),
+    .wdec_q_o(wdec_q_o),
+    .redirect_o(w_redirect),
+    .redirect_pc_o(w_redirect_pc),
+    .pc_wr_valid_i(pc_wr_valid_i),
+    .pc_wr_tid_i(pc_wr_tid_i),
+    .pc_wr_data_i(pc_wr_data_i),
+    .pc_o(pc_q),
+    .loop_o(loop_q),
+    .elr_o(elr_q),
+    .ssr_o(ssr_q),
+    .cause_o(cause_q),
+    .evb_o(evb_q),
+    .status_o(status_q),
+    .sched_wr_valid_o(sched_wr_valid_o),
+    .sched_wr_data_o(sched_wr_data_o),
+    .dbg_commit_o(dbg_commit),
+    .vec_issue_i(vec_issue_i),
+    .irq_park_i(irq_park_i),
+    .rf_trace_i(rf_trace_i),
+    .st_w_i(st_w_i),
+    .trace_o(trace_o)
+  );
 
   // redirects
 
-  logic        w_redirect;
   redirect_t   redirect_d;
   redirect_t   redirect_q;
   thread_vec_t start_req;
   thread_vec_t owed_pick;
   logic        owed_any;
   tid_t        owed_tid;
-
-  assign w_redirect = w_kill || irq_kill;
 
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
@@ -634,13 +485,13 @@ module eel_flow
     if (w_redirect) begin
       redirect_d.valid = 1'b1;
       redirect_d.tid = w_tid;
-      redirect_d.pc = w_park ? w_q.pc : (w_irq && !irq_take) ? pc_q[w_tid] : entry_pc;
+      redirect_d.pc = w_redirect_pc;
       {redirect_d.lc1, redirect_d.sa1, redirect_d.lc0, redirect_d.sa0} = loop_q[w_tid];
     end else if (e1_redirect) begin
       redirect_d.valid = 1'b1;
       redirect_d.tid = e1_tid;
-      redirect_d.pc = e1_next;
-      {redirect_d.lc1, redirect_d.sa1, redirect_d.lc0, redirect_d.sa0} = loop_after;
+      redirect_d.pc = outcome.next;
+      {redirect_d.lc1, redirect_d.sa1, redirect_d.lc0, redirect_d.sa0} = outcome.loop_after;
     end else if (owed_any) begin
       owed_pick[owed_tid] = 1'b1;
       redirect_d.valid = 1'b1;
@@ -668,7 +519,7 @@ module eel_flow
       end
       if (e1_redirect && e1_tid == tid_t'(t) && w_redirect) begin
         owed_d[t] = 1'b1;
-        owed_pc_d[t] = e1_next;
+        owed_pc_d[t] = outcome.next;
       end
       if (owed_pick[t]) begin
         owed_d[t] = 1'b0;
@@ -693,117 +544,32 @@ module eel_flow
     end
   end
 
-  // architectural and running state
-
-  logic [MaxThreads-1:0][31:0] pc_d;
-  loop_regs_t [MaxThreads-1:0] loop_d;
+  // running loop state
+  // Every packet updates it in E1 in program order. A park or fault in W sets
+  // it back to the committed state in its own cycle, which also undoes the
+  // update of a younger packet of the thread in E1 in that cycle.
   loop_regs_t [MaxThreads-1:0] run_d;
-  logic [MaxThreads-1:0][31:0] elr_d;
-  logic [MaxThreads-1:0][31:0] ssr_d;
-  logic [MaxThreads-1:0][31:0] cause_d;
-  logic [MaxThreads-1:0][31:0] evb_d;
-  logic [MaxThreads-1:0][31:0] status_d;
 
   always_comb begin
-    pc_d = pc_q;
-    loop_d = loop_q;
-    run_d = run_q;
-    elr_d = elr_q;
-    ssr_d = ssr_q;
-    cause_d = cause_q;
-    evb_d = evb_q;
-    status_d = status_q;
-
     for (int t = 0; t < MaxThreads; t++) begin
-      logic here;
-
-      here = w_tid == tid_t'(t);
-
-      // running loop state in program order
+      run_d[t] = run_q[t];
       if (e1_act && e1_tid == tid_t'(t)) begin
-        run_d[t] = loop_after;
+        run_d[t] = outcome.loop_after;
       end
-
-      // commit
-      if (arch_commit && here) begin
-        // a debug access of a halted thread leaves its PC alone
-        if (!w_q.dbg) begin
-          pc_d[t] = w_q.next_pc;
-        end
-        for (int l = 0; l < NumLoopRegs; l++) begin
-          if (w_q.loop_wr[l]) begin
-            loop_d[t][l] = w_q.loop_val[l];
-          end
-        end
-        if (w_q.rte) begin
-          status_d[t] = ssr_q[t];
-        end
-        if (w_q.cr_en) begin
-          unique case (w_q.cr_num)
-            CR_ELR:    elr_d[t] = w_cr_val;
-            CR_SSR:    ssr_d[t] = w_cr_val;
-            CR_CAUSE:  cause_d[t] = w_cr_val;
-            CR_EVB:    evb_d[t] = w_cr_val;
-            CR_STATUS: status_d[t] = w_cr_val;
-            default:   ;
-          endcase
-        end
-      end
-
-      // exception entry
-      if (entry && here) begin
-        pc_d[t] = entry_pc;
-        elr_d[t] = entry_elr;
-        ssr_d[t] = status_q[t];
-        status_d[t] = status_q[t] & ~32'd1;
-        cause_d[t] = {16'd0, entry_cause};
-      end
-
-      // control port
-      if (pc_wr_valid_i && pc_wr_tid_i == tid_t'(t) && !(w_valid && here)) begin
-        pc_d[t] = pc_wr_data_i;
-      end
-
-      // back to the committed loop state
-      if (start_req[t]) begin
+      if (start_req[t] || (w_redirect && w_tid == tid_t'(t))) begin
         run_d[t] = loop_q[t];
       end
-      if (w_redirect && here) begin
-        run_d[t] = loop_q[t];
-      end
-
       if (t >= NUM_THREADS) begin
-        pc_d[t] = '0;
-        loop_d[t] = '0;
         run_d[t] = '0;
-        elr_d[t] = '0;
-        ssr_d[t] = '0;
-        cause_d[t] = '0;
-        evb_d[t] = '0;
-        status_d[t] = '0;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pc_q <= '0;
-      loop_q <= '0;
       run_q <= '0;
-      elr_q <= '0;
-      ssr_q <= '0;
-      cause_q <= '0;
-      evb_q <= '0;
-      status_q <= '0;
     end else begin
-      pc_q <= pc_d;
-      loop_q <= loop_d;
       run_q <= run_d;
-      elr_q <= elr_d;
-      ssr_q <= ssr_d;
-      cause_q <= cause_d;
-      evb_q <= evb_d;
-      status_q <= status_d;
     end
   end
 
@@ -818,98 +584,36 @@ module eel_flow
     end
   end
 
-  assign dbg_rsp_o.valid = w_commit && w_q.dbg;
+  assign dbg_rsp_o.valid = dbg_commit;
   assign dbg_rsp_o.data = dbg_data_q;
-
-  // SCHED write
-  logic        sched_wr_valid_q;
-  logic [31:0] sched_wr_data_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sched_wr_valid_q <= 1'b0;
-      sched_wr_data_q <= '0;
-    end else begin
-      sched_wr_valid_q <= arch_commit && w_q.cr_en && w_q.cr_num == CR_SCHED;
-      sched_wr_data_q <= w_cr_val;
-    end
-  end
-
-  assign sched_wr_valid_o = sched_wr_valid_q;
-  assign sched_wr_data_o = sched_wr_data_q;
-
-  // commit trace
-
-  logic        trace_cr_en;
-  cr_num_e     trace_cr_num;
-  logic [31:0] trace_cr_val;
-
-  always_comb begin
-    trace_cr_en = w_q.cr_en || w_q.rte;
-    trace_cr_num = w_q.rte ? CR_STATUS : w_q.cr_num;
-    trace_cr_val = w_q.rte ? ssr_q[w_tid] : w_cr_val;
-  end
-
-  eel_flow_trace #(
-    .NUM_THREADS(NUM_THREADS)
-  ) u_trace (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .commit_i(arch_commit && !w_q.dbg),
-    .hold_i(w_q.memop),
-    .release_i(w_commit && w_q.mwr),
-    .exc_i(entry),
-    .tid_i(w_tid),
-    .pc_i(irq_take ? pc_q[w_tid] : w_q.pc),
-    .next_pc_i(w_q.next_pc),
-    .vector_pc_i(entry_pc),
-    .cause_i(entry_cause),
-    .loop_wr_i(w_q.loop_wr),
-    .loop_val_i(w_q.loop_val),
-    .cr_en_i(trace_cr_en),
-    .cr_num_i(trace_cr_num),
-    .cr_val_i(trace_cr_val),
-    .rf_trace_i(rf_trace_i),
-    .st_i(st_w_i),
-    .trace_o(trace_o)
-  );
 
   // assertions
 
-  `EEL_ASSERT(WdecOneOutcome, !wdec_o.valid || $onehot({wdec_o.commit, wdec_o.park, wdec_o.exc}))
-  `EEL_ASSERT(WdecOnlyInW, !wdec_o.valid || pipe_i[StW].valid)
   `EEL_ASSERT(RedirectAligned, !redirect_o.valid || redirect_o.pc[1:0] == 2'b00)
   `EEL_ASSERT(RedirectThread, !redirect_o.valid || int'(redirect_o.tid) < NUM_THREADS)
   `EEL_ASSERT(OwedThread, (owed_q & ~ThreadMask) == '0)
   `EEL_ASSERT(LoopUpdFlow, !loop_upd_o.valid || pipe_i[StE2].valid)
   `EEL_ASSERT(FlowResSlot, !flow_res_o.valid || flow_res_o.slot == flow_res_q.slot)
-  `EEL_ASSERT(WKillEndsOwed, !(w_kill && owed_d[w_tid]))
-  `EEL_ASSERT(IrqNotDebug, !(w_irq && w_q.dbg))
-  `EEL_ASSERT(IrqNoPacketOutcome, !(w_irq && w_valid))
-  `EEL_ASSERT(IrqKeepFast, irq_keep |-> fast_q[w_tid])
-  `EEL_COVER(IrqKeep, irq_keep)
-  `EEL_COVER(IrqCancel, w_irq && !irq_take)
-  `EEL_ASSERT(ParkEntryIe, park_entry |-> status_q[w_tid][0])
-  `EEL_COVER(ParkEntry, park_entry)
-  `EEL_ASSERT(SchedWriteOnCommit, !sched_wr_valid_o || $past(arch_commit))
-  logic trace_writes;
-
-  always_comb begin
-    trace_writes = |trace_o.pred_en;
-    for (int i = 0; i < TraceGprs; i++) trace_writes |= trace_o.gpr[i].en;
-    for (int i = 0; i < TraceCrs; i++) trace_writes |= trace_o.cr[i].en;
-    for (int p = 0; p < NumPorts; p++) trace_writes |= trace_o.st[p].en;
-  end
-
-  `EEL_ASSERT(ExcNoWrites, !(trace_o.valid && trace_o.exc && trace_writes))
-  `EEL_ASSERT_KNOWN(WdecKnown, wdec_o.valid)
+  `EEL_ASSERT(WKillEndsOwed, !(w_redirect && owed_d[w_tid]))
+  `EEL_ASSERT(CmpjUnconditional, !(pipe_i[StE1].valid && e1_cond_q.cmpj) ||
+                                 !e1_cond_q.cond[e1_fs].en)
+  `EEL_ASSERT(NewOneLevel, !(pipe_i[StE1].valid && !e1_pkt_q.illegal) ||
+                           (e1_cond_q.writer & cond_new_mask()) == '0)
   `EEL_ASSERT_KNOWN(RedirectKnown, redirect_o.valid)
 
-  `EEL_COVER(NextPcMismatch, e1_act && !next_match && !taken)
-  `EEL_COVER(BranchRedirect, e1_act && taken && !next_match)
+  `EEL_COVER(NextPcMismatch, e1_act && !outcome.next_match && !outcome.taken)
+  `EEL_COVER(BranchRedirect, e1_act && outcome.taken && !outcome.next_match)
   `EEL_COVER(RedirectOwed, |owed_q)
   `EEL_COVER(DoomedPacket, w_q.doomed && pipe_i[StW].valid)
   `EEL_COVER(LoopBothEnds, e1_act && e1_pkt_q.loop_end == 2'b11)
+
+  function automatic logic [NumSlots-1:0] cond_new_mask();
+    logic [NumSlots-1:0] mask;
+    for (int s = 0; s < NumSlots; s++) begin
+      mask[s] = e1_cond_q.cond[s].en && e1_cond_q.cond[s].is_new;
+    end
+    return mask;
+  endfunction
 
 `ifndef SYNTHESIS
   // commit decision
@@ -952,31 +656,6 @@ module eel_flow
   `EEL_ASSERT(CommitClean, !wdec_o.commit || !(fault_w_q || port_error || port_retry))
   `EEL_ASSERT(ParkOnRetry, !wdec_o.park || (port_retry && !port_error))
   `EEL_ASSERT(NoRequestOnFault, !(pipe_i[StE1].valid && fault_e1) || !req_ok_e1_o)
-
-  // control registers of a thread change only with its W decision, its
-  // interrupt entry or, for PC, a control port write
-  logic [NUM_THREADS-1:0] ctrl_event;
-  logic [NUM_THREADS-1:0] pc_written;
-  logic [NUM_THREADS-1:0] parked;
-  logic [NUM_THREADS-1:0] excepted;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      ctrl_event[t] = (wdec_o.valid && wdec_o.tid == tid_t'(t)) || (w_irq && w_tid == tid_t'(t));
-      pc_written[t] = pc_wr_valid_i && pc_wr_tid_i == tid_t'(t);
-      parked[t]     = wdec_o.valid && wdec_o.park && wdec_o.tid == tid_t'(t);
-      excepted[t]   = wdec_o.valid && wdec_o.exc && wdec_o.tid == tid_t'(t);
-    end
-  end
-
-  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_ctrl_checks
-    `EEL_ASSERT(CtrlOnEvent, !ctrl_event[t] |=> $stable({loop_q[t], elr_q[t], ssr_q[t], cause_q[t],
-                                                        evb_q[t], status_q[t]}))
-    `EEL_ASSERT(PcOnEvent, !(ctrl_event[t] || pc_written[t]) |=> $stable(pc_q[t]))
-    `EEL_ASSERT(ParkKeepsCtrl, parked[t] |=> $stable({pc_q[t], loop_q[t], elr_q[t], ssr_q[t],
-                                                      cause_q[t], evb_q[t], status_q[t]}))
-    `EEL_ASSERT(ExcKeepsLoop, excepted[t] |=> $stable({loop_q[t], evb_q[t]}))
-  end
 `endif
 
 endmodule

@@ -5,11 +5,9 @@ module eel_flow_cond
   input  logic                          rst_ni,
 
   input  logic                          valid_i,
-  input  uop_t [NumSlots-1:0]           uop_i,
+  input  flow_cond_t                    cond_i,
   input  logic [NumPreds-1:0][7:0]      preds_i,
   input  pres_t [NumSlots-1:0]          cmp_i,
-  input  logic                          cmpj_i,
-  input  logic [1:0]                    cmpj_pd_i,
   input  logic                          cmpj_res_i,
 
   output logic [NumSlots-1:0]           en_o
@@ -17,83 +15,88 @@ module eel_flow_cond
 
   `include "eel_assert.svh"
 
-  // A .new value is the compare result only when the compare itself executes,
-  // and a compare may be conditional on the .new result of another compare, so
-  // the conditions form a chain up to four deep. The chain is resolved here for
-  // every combination of the five compare results from the early micro-op
-  // fields, and the late compare results only pick one combination. The writer
-  // enables come from the micro-ops, never from cmp_i[s].en, to keep en_o off a
-  // loop through the slot units.
   localparam int unsigned NumResults = NumSlots + 1;
-  localparam int unsigned NumCombos = 1 << NumResults;
+  localparam int unsigned ResultCmpj = NumSlots;
 
-  logic [NumSlots-1:0] writer;
+  typedef logic [NumResults-1:0] result_vec_t;
+
   logic [NumPreds-1:0] old_bit;
+  logic [NumSlots-1:0] producer_en;
 
   always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      writer[s] = uop_i[s].cls == UC_ALU && uop_i[s].pd_en && !uop_i[s].pd_long;
-    end
     for (int p = 0; p < NumPreds; p++) begin
       old_bit[p] = preds_i[p][0];
     end
   end
 
-  function automatic logic cond_true(cond_t cond, logic [NumPreds-1:0] old_bits,
-                                     logic [NumPreds-1:0] new_bits);
-    logic bit_value;
-    bit_value = cond.is_new ? new_bits[cond.pred] : old_bits[cond.pred];
-    return !cond.en || (bit_value ^ cond.neg);
-  endfunction
-
-  // conditions for one assumed set of compare results
-  function automatic logic [NumSlots-1:0] resolve(logic [NumResults-1:0] results);
-    logic [NumPreds-1:0] new_bit;
-    logic [NumSlots-1:0] enable;
-
-    new_bit = old_bit;
-    enable = '1;
-    for (int round = 0; round <= NumSlots; round++) begin
-      for (int s = 0; s < NumSlots; s++) begin
-        enable[s] = uop_i[s].cls == UC_NOP || cond_true(uop_i[s].cond, old_bit, new_bit);
-      end
-      if (round < NumSlots) begin
-        new_bit = old_bit;
-        for (int s = 0; s < NumSlots; s++) begin
-          if (writer[s] && enable[s]) begin
-            new_bit[uop_i[s].pd] = results[s];
-          end
-        end
-        if (cmpj_i) begin
-          new_bit[cmpj_pd_i] = results[NumSlots];
-        end
-      end
-    end
-    return enable;
-  endfunction
-
-  logic [NumCombos-1:0][NumSlots-1:0] en_combo;
-  logic [NumResults-1:0]              results;
-
+  // producer enables
+  // A predicate writer may only be conditional on a predicate before the
+  // packet, so its enable is settled before any compare result arrives.
   always_comb begin
-    for (int combo = 0; combo < NumCombos; combo++) begin
-      en_combo[combo] = resolve(NumResults'(combo));
+    for (int s = 0; s < NumSlots; s++) begin
+      producer_en[s] = cond_i.writer[s] &&
+                       (!cond_i.cond[s].en || (old_bit[cond_i.cond[s].pred] ^ cond_i.cond[s].neg));
     end
   end
+
+  // result that supplies each .new predicate
+  result_vec_t [NumPreds-1:0] source;
+
+  always_comb begin
+    for (int p = 0; p < NumPreds; p++) begin
+      source[p] = '0;
+      for (int s = 0; s < NumSlots; s++) begin
+        source[p][s] = producer_en[s] && cond_i.pd[s] == 2'(p);
+      end
+      source[p][ResultCmpj] = cond_i.cmpj && cond_i.cmpj_pd == 2'(p);
+    end
+  end
+
+  // early part of each slot's condition
+  logic        [NumSlots-1:0] always_en;
+  result_vec_t [NumSlots-1:0] pick;
+  logic        [NumSlots-1:0] early_value;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      cond_t c;
+
+      c = cond_i.cond[s];
+      always_en[s] = cond_i.nop[s] || !c.en;
+      pick[s] = c.is_new ? source[c.pred] : '0;
+      early_value[s] = old_bit[c.pred] ^ c.neg;
+    end
+  end
+
+  // late select by the compare results
+  result_vec_t results;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       results[s] = cmp_i[s].val[0];
     end
-    results[NumSlots] = cmpj_res_i;
+    results[ResultCmpj] = cmpj_res_i;
   end
 
-  assign en_o = en_combo[results];
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      if (always_en[s]) begin
+        en_o[s] = 1'b1;
+      end else if (|pick[s]) begin
+        en_o[s] = |(pick[s] & results) ^ cond_i.cond[s].neg;
+      end else begin
+        en_o[s] = early_value[s];
+      end
+    end
+  end
 
-  // unconditional compares drive their .new value
-  for (genvar s = 0; s < NumSlots; s++) begin : g_check
-    `EEL_ASSERT(CmpNewDriven, !(valid_i && writer[s] && !uop_i[s].cond.en) ||
-                              (cmp_i[s].en && cmp_i[s].pd == uop_i[s].pd))
+  for (genvar p = 0; p < NumPreds; p++) begin : g_pred_check
+    `EEL_ASSERT(OneNewSource, !valid_i || $onehot0(source[p]))
+  end
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_check
+    `EEL_ASSERT(CmpNewDriven, !(valid_i && cond_i.writer[s] && !cond_i.cond[s].en) ||
+                              (cmp_i[s].en && cmp_i[s].pd == cond_i.pd[s]))
   end
 
 endmodule

@@ -561,4 +561,80 @@ package eel_pkg;
     logic [31:0] hist;
   } rf_trace_t;
 
+  // loop registers SA0, LC0, SA1, LC1 of one thread, kept by eel_flow
+  localparam int unsigned NumLoopRegs = 4;
+  localparam int unsigned LoopSa0 = 0;
+  localparam int unsigned LoopLc0 = 1;
+  localparam int unsigned LoopSa1 = 2;
+  localparam int unsigned LoopLc1 = 3;
+
+  typedef logic [NumLoopRegs-1:0][31:0] loop_regs_t;
+
+  // fields of the packet in E1 that eel_flow uses, with the flow slot's
+  // micro-op already selected in R
+  typedef struct packed {
+    logic [31:0] pc;
+    logic [31:0] seq_pc;
+    logic [31:0] next_pc;
+    logic [31:0] offset_pc;
+    logic [1:0]  loop_end;
+    logic        fetch_err;
+    logic        illegal;
+    logic        is_trap;
+    logic        is_wait;
+    logic        mwr;
+    logic        dbg;
+    logic        irq;
+    logic        memop;
+    logic        has_flow;
+    logic [1:0]  flow_slot;
+    flow_uop_t   fl;
+    logic        b_imm;
+    logic [31:0] imm;
+    reg_ref_t    d;
+    logic [1:0]  pd;
+  } flow_pkt_t;
+
+  // slot conditions of the packet in E1, for the .new select
+  typedef struct packed {
+    cond_t [NumSlots-1:0]      cond;
+    logic  [NumSlots-1:0]      nop;
+    logic  [NumSlots-1:0]      writer;
+    logic  [NumSlots-1:0][1:0] pd;
+    logic                      cmpj;
+    logic  [1:0]               cmpj_pd;
+  } flow_cond_t;
+
+  // branch and loop outcome of the packet in E1 for one value of its flow
+  // slot's decision
+  typedef struct packed {
+    logic        flow_en;
+    logic        taken;
+    logic [31:0] next;
+    logic        next_match;
+    logic [NumLoopRegs-1:0] loop_wr;
+    loop_regs_t  loop_after;
+  } flow_outcome_t;
+
+  // flow state of a packet carried from E1 to W
+  typedef struct packed {
+    logic                   doomed;
+    logic                   mwr;
+    logic                   memop;
+    logic                   dbg;
+    logic                   irq;
+    logic [31:0]            pc;
+    logic [31:0]            next_pc;
+    logic [NumLoopRegs-1:0] loop_wr;
+    loop_regs_t             loop_val;
+    logic                   fault;
+    logic                   trap;
+    logic [15:0]            cause;
+    logic [6:0]             vector;
+    logic                   is_wait;
+    logic                   rte;
+    logic                   cr_en;
+    cr_num_e                cr_num;
+  } flow_stage_t;
+
 endpackage

@@ -3,7 +3,8 @@ BUILD := $(ROOT)/build/flow
 RTL   := $(ROOT)/rtl
 SEEDS ?= 1 2 3 4 5 6 7 8
 
-SRCS := $(RTL)/eel_pkg.sv $(RTL)/eel_flow_cond.sv $(RTL)/eel_flow_trace.sv $(RTL)/eel_flow.sv
+SRCS := $(RTL)/eel_pkg.sv $(RTL)/eel_flow_cond.sv $(RTL)/eel_flow_branch.sv \
+  $(RTL)/eel_flow_trace.sv $(RTL)/eel_flow_commit.sv $(RTL)/eel_flow.sv
 VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME \
   -I$(RTL) --timescale 1ns/1ps --top-module tb_flow -j 2
 
@@ -13,7 +14,9 @@ all: run
 
 lint:
 	verilator --lint-only -Wall -I$(RTL) $(RTL)/eel_lint.vlt $(SRCS) --top-module eel_flow
-	slang -q -I $(RTL) $(SRCS) --top eel_flow
+	verilator --lint-only -Wall -I$(RTL) $(RTL)/eel_lint.vlt $(SRCS) --top-module eel_flow -GTRACE=1
+	slang -q -I $(RTL) $(SRCS) --top eel_flow -Werror
+	slang -q -I $(RTL) $(SRCS) --top eel_flow -Werror -G TRACE=1
 
 $(BUILD)/Vtb_flow: $(SRCS) tb_flow.sv
 	mkdir -p $(BUILD)

@@ -19,6 +19,8 @@ module tb_flow;
     logic [NumPorts-1:0]       misalign;
     dstat_t [NumPorts-1:0]     dstat;
     logic [NumPreds-1:0][7:0]  preds;
+    logic                      check_en;
+    logic [NumSlots-1:0]       want_en;
   } entry_t;
 
   // dut ports
@@ -35,6 +37,7 @@ module tb_flow;
   loop_upd_t                   loop_upd;
   dstat_t [NumPorts-1:0]       dstat_w;
   wdec_t                       wdec;
+  wdec_t                       wdec_q;
   run_ctl_t                    run_ctl;
   logic                        pc_wr_valid;
   tid_t                        pc_wr_tid;
@@ -47,13 +50,16 @@ module tb_flow;
   trace_st_t [NumPorts-1:0]    st_w;
   trace_t                      trace;
 
+  vec_issue_t                      vec_issue;
+  irq_req_t [MaxThreads-1:0]       irq_park;
   logic [MaxThreads-1:0]           irq_ie;
   logic [MaxThreads-1:0][31:0]     evb;
   logic [MaxThreads-1:0][3:0][31:0] run_loop;
   dbg_rsp_t                        dbg_rsp;
 
   eel_flow #(
-    .NUM_THREADS(4)
+    .NUM_THREADS(4),
+    .TRACE(1'b1)
   ) dut (
     .clk_i(clk),
     .rst_ni(rst_ni),
@@ -72,6 +78,7 @@ module tb_flow;
     .loop_upd_o(loop_upd),
     .dstat_w_i(dstat_w),
     .wdec_o(wdec),
+    .wdec_q_o(wdec_q),
     .run_ctl_i(run_ctl),
     .pc_wr_valid_i(pc_wr_valid),
     .pc_wr_tid_i(pc_wr_tid),
@@ -83,6 +90,8 @@ module tb_flow;
     .rf_trace_i(rf_trace),
     .st_w_i(st_w),
     .trace_o(trace),
+    .vec_issue_i(vec_issue),
+    .irq_park_i(irq_park),
     .irq_ie_o(irq_ie),
     .evb_o(evb),
     .run_o(run_loop),
@@ -90,6 +99,8 @@ module tb_flow;
   );
 
   // pipeline with the removal rules of the scheduler
+  // A park or exception removes the thread's packets in every stage one cycle
+  // after W, from the registered decision.
 
   entry_t issue_q[$];
   entry_t stage[NumStages];
@@ -101,12 +112,13 @@ module tb_flow;
   endfunction
 
   function automatic logic wdec_kills(tid_t tid);
-    return wdec.valid && (wdec.park || wdec.exc) && wdec.tid == tid;
+    return wdec_q.valid && (wdec_q.park || wdec_q.exc) && wdec_q.tid == tid;
   endfunction
 
   always_comb begin
     for (int s = 0; s < NumStages; s++) begin
-      pipe[s].valid = stage_valid[s] && !(s <= StE1 && redirect_kills(stage[s].tid));
+      pipe[s].valid = stage_valid[s] && !(s <= StE1 && redirect_kills(stage[s].tid)) &&
+                      !wdec_kills(stage[s].tid);
       pipe[s].tid = stage[s].tid;
     end
     r_pkt = stage[StR].pkt;
@@ -125,7 +137,7 @@ module tb_flow;
       cycle <= cycle + 1;
       for (int s = NumStages - 1; s > 0; s--) begin
         stage[s] <= stage[s-1];
-        stage_valid[s] <= pipe[s-1].valid && !wdec_kills(stage[s-1].tid);
+        stage_valid[s] <= pipe[s-1].valid;
       end
       issue = 1'b0;
       if (random_mode) begin
@@ -180,6 +192,7 @@ module tb_flow;
   int unsigned          owed_cycles;
   int unsigned          doomed_packets;
   int unsigned          predicted_loop_backs;
+  int unsigned          enables_checked;
 
   function automatic logic [31:0] any_pc();
     return 32'($urandom_range(ProgWords - 1)) << 2;
@@ -340,6 +353,17 @@ module tb_flow;
     return e;
   endfunction
 
+  function automatic void check_enables();
+    enables_checked++;
+    if (en_e1 !== stage[StE1].want_en) begin
+      if (errors < 10) begin
+        $display("FAIL enables of t%0d %08x: got %b want %b", pipe[StE1].tid, stage[StE1].pkt.pc,
+                 en_e1, stage[StE1].want_en);
+      end
+      errors++;
+    end
+  endfunction
+
   function automatic void reference_check(trace_t rec);
     int          tid;
     prog_t       p;
@@ -459,7 +483,8 @@ module tb_flow;
     if (rst_ni) begin
       if (random_mode && dut.owed_q != '0) owed_cycles <= owed_cycles + 1;
       if (random_mode && pipe[StW].valid && !wdec.valid) doomed_packets <= doomed_packets + 1;
-      if (random_mode && dut.e1_act && dut.next_match && (dut.back0 || dut.back1)) begin
+      if (random_mode && dut.e1_act && dut.outcome.next_match && !dut.outcome.taken &&
+          (dut.u_branch.back0 || dut.u_branch.back1)) begin
         predicted_loop_backs <= predicted_loop_backs + 1;
       end
       if (trace.valid && random_mode) begin
@@ -477,7 +502,8 @@ module tb_flow;
         outcome = wdec.commit ? "commit" : wdec.park ? "park" : "exc";
         wdec_log.push_back($sformatf("t%0d %08x %s", wdec.tid, wdec.pc, outcome));
       end
-      if (pipe[StE1].valid) begin
+      if (pipe[StE1].valid && stage[StE1].check_en) check_enables();
+      if (pipe[StE1].valid && !stage[StE1].check_en) begin
         e1_log.push_back($sformatf("t%0d %08x en=%b ok=%b", pipe[StE1].tid, stage[StE1].pkt.pc,
                                    en_e1, req_ok));
       end
@@ -556,6 +582,16 @@ module tb_flow;
     return e;
   endfunction
 
+  function automatic entry_t with_store(entry_t e, int slot, cond_t c);
+    e.pkt.uop[slot].cls = UC_MEM;
+    e.pkt.uop[slot].mem.store = 1'b1;
+    e.pkt.uop[slot].mem.size = SZ_W;
+    e.pkt.uop[slot].cond = c;
+    e.pkt.has_mem = 1'b1;
+    e.pkt.has_store = 1'b1;
+    return e;
+  endfunction
+
   // checking
 
   int unsigned errors = 0;
@@ -604,28 +640,44 @@ module tb_flow;
     e = with_alu(e, SlotD1, cond(0, 1, 1));
     seq.push_back(e);
 
-    // a compare that is conditional on another .new value
+    // a disabled compare leaves its .new predicate at the value before the
+    // packet: { if (P1) P0 = cmp.eq(R2,R3); if (P0.new) memw(R4) = R5 }
     e = packet(3, 32'h104);
+    e = with_cmp(e, SlotX0, 0, 1'b1, cond(0, 0, 1));
+    e = with_store(e, SlotD0, cond(0, 1, 0));
+    seq.push_back(e);
+
+    // the same packet with P1 true stores
+    e = packet(3, 32'h108);
     e.preds[1] = 8'hff;
-    e = with_cmp(e, SlotX0, 1, 1'b0, cond(0, 1, 2));
-    e = with_cmp(e, SlotD0, 2, 1'b0);
-    e = with_alu(e, SlotX1, cond(1, 1, 1));
-    e = with_alu(e, SlotD1, cond(0, 1, 1));
+    e = with_cmp(e, SlotX0, 0, 1'b1, cond(0, 0, 1));
+    e = with_store(e, SlotD0, cond(0, 1, 0));
+    seq.push_back(e);
+
+    // a negated .new read of a disabled compare uses the old value too
+    e = packet(3, 32'h10c);
+    e.preds[0] = 8'hff;
+    e = with_cmp(e, SlotX0, 0, 1'b0, cond(0, 0, 1));
+    e = with_store(e, SlotD0, cond(1, 1, 0));
+    e = with_alu(e, SlotD1, cond(0, 1, 0));
     seq.push_back(e);
 
     // misaligned access holds back the requests
-    e = packet(3, 32'h108);
+    e = packet(3, 32'h110);
     e.misalign = 2'b01;
     seq.push_back(e);
 
     run(seq);
-    expect_log("e1", e1_log, '{"t3 00000100 en=1001 ok=1", "t3 00000104 en=1100 ok=1",
-                               "t3 00000108 en=1111 ok=0"});
+    expect_log("e1", e1_log, '{"t3 00000100 en=1001 ok=1", "t3 00000104 en=1010 ok=1",
+                               "t3 00000108 en=1111 ok=1", "t3 0000010c en=1010 ok=1",
+                               "t3 00000110 en=1111 ok=0"});
     expect_log("trace", trace_log, '{"T3 00000100 C -> 00000104", "T3 00000104 C -> 00000108",
-                                     "T3 00000108 X 0002 -> 00000020"});
+                                     "T3 00000108 C -> 0000010c", "T3 0000010c C -> 00000110",
+                                     "T3 00000110 X 0002 -> 00000020"});
     expect_log("redirect", redirect_log, '{"t3 00000020 sa0=0 lc0=0 sa1=0 lc1=0"});
     expect_log("wdec", wdec_log, '{"t3 00000100 commit", "t3 00000104 commit",
-                                   "t3 00000108 exc"});
+                                   "t3 00000108 commit", "t3 0000010c commit",
+                                   "t3 00000110 exc"});
     check_pc(3, 32'h20);
   endtask
 
@@ -842,6 +894,172 @@ module tb_flow;
     check_pc(1, 32'h580);
   endtask
 
+  // A park in W removes the younger packets of its thread one cycle later. The
+  // loop setup in E1 in the decision cycle must not survive in the running
+  // loop state, and the packet behind the parked one in W gets no decision.
+  task automatic test_registered_kill();
+    entry_t e;
+    entry_t seq[$];
+    entry_t load;
+
+    load = packet(3, 32'h20);
+    load.dstat[0] = '{active: 1'b1, code: RSP_RETRY};
+    seq.push_back(load);
+    seq.push_back(packet(3, 32'h24));
+    seq.push_back(packet(3, 32'h28));
+    e = with_flow(packet(3, 32'h2c, 32'h40), SlotD1, FL_LOOP, 32'h10, 32'd7, CR_SA0, 0);
+    e.pkt.uop[SlotD1].fl.regcount = 1'b1;
+    seq.push_back(e);
+    seq.push_back(packet(3, 32'h30));
+    seq.push_back(packet(3, 32'h34));
+    repeat (6) seq.push_back(bubble());
+    load.dstat[0] = '{active: 1'b1, code: RSP_OK};
+    seq.push_back(load);
+
+    run(seq);
+    expect_log("wdec", wdec_log, '{"t3 00000020 park", "t3 00000020 commit"});
+    expect_log("redirect", redirect_log, '{"t3 00000020 sa0=0 lc0=0 sa1=0 lc1=0"});
+    expect_log("e1", e1_log, '{"t3 00000020 en=1111 ok=1", "t3 00000024 en=1111 ok=1",
+                               "t3 00000028 en=1111 ok=1", "t3 0000002c en=1111 ok=1",
+                               "t3 00000020 en=1111 ok=1"});
+    expect_log("trace", trace_log, '{"T3 00000020 C -> 00000024"});
+    expect_log("result", res_log, '{});
+    if (run_loop[3] !== '0 || dut.owed_q !== '0) begin
+      $display("FAIL registered kill: running loop state %h, owed %b", run_loop[3], dut.owed_q);
+      errors++;
+    end
+    check_pc(3, 32'h24);
+  endtask
+
+  // An entry micro-op that reaches W after an older packet cleared STATUS.IE
+  // is dropped, and fetch goes back to the packet after the older one.
+  task automatic test_irq_cancel();
+    entry_t e;
+    entry_t seq[$];
+
+    seq.push_back(with_flow(packet(0, 32'h308), SlotD1, FL_TFRCR, 32'h0, 32'h1, CR_STATUS));
+    seq.push_back(with_flow(packet(0, 32'h30c), SlotD1, FL_TFRCR, 32'h0, 32'h0, CR_STATUS));
+    e = packet(0, 32'h0);
+    e.pkt.irq = 1'b1;
+    e.pkt.uop[0].imm = 32'd5;
+    seq.push_back(e);
+    repeat (4) seq.push_back(bubble());
+
+    run(seq);
+    expect_log("trace", trace_log, '{"T0 00000308 C status=00000001 -> 0000030c",
+                                     "T0 0000030c C status=00000000 -> 00000310"});
+    expect_log("wdec", wdec_log, '{"t0 00000308 commit", "t0 0000030c commit",
+                                   "t0 00000000 exc"});
+    expect_log("redirect", redirect_log, '{"t0 00000310 sa0=200 lc0=0 sa1=1f4 lc1=1"});
+    e1_log.delete();
+    check_pc(0, 32'h310);
+    if (irq_ie[0] !== 1'b0) begin
+      $display("FAIL interrupt cancel: IE still set");
+      errors++;
+    end
+  endtask
+
+  // Random slot conditions against the rules of the instruction set: a .new
+  // predicate is the result of its compare when that compare executes, and
+  // the value before the packet otherwise.
+  function automatic logic ref_cond(cond_t c, logic [NumPreds-1:0] old,
+                                    logic [NumPreds-1:0] fresh);
+    logic value;
+    if (!c.en) return 1'b1;
+    value = c.is_new ? fresh[c.pred] : old[c.pred];
+    return value ^ c.neg;
+  endfunction
+
+  task automatic test_random_conditions(int unsigned packets);
+    entry_t seq[$];
+
+    for (int n = 0; n < packets; n++) begin
+      entry_t              e;
+      logic [NumPreds-1:0] old;
+      logic [NumPreds-1:0] fresh;
+      logic [NumPreds-1:0] free;
+      logic [NumSlots-1:0] writes;
+      logic [NumSlots-1:0] results;
+
+      e = packet(n % MaxThreads, 32'h2000 + 32'(n) * 4);
+      for (int p = 0; p < NumPreds; p++) begin
+        e.preds[p] = {8{1'($urandom_range(1))}};
+        old[p] = e.preds[p][0];
+      end
+      free = '1;
+      writes = '0;
+
+      // predicate writers, at most one per predicate
+      for (int s = 0; s < NumSlots; s++) begin
+        int roll;
+        roll = $urandom_range(9);
+        results[s] = 1'($urandom_range(1));
+        if (s == SlotD1 && roll < 3) begin
+          int pd;
+          pd = $urandom_range(NumPreds - 1);
+          if (free[pd]) begin
+            e = with_flow(e, SlotD1, FL_CMPJ, 32'h100, 32'(n), CR_SA0, 0);
+            e.pkt.uop[SlotD1].fl.cmp = 2'd0;
+            e.pkt.uop[SlotD1].pd_en = 1'b1;
+            e.pkt.uop[SlotD1].pd = 2'(pd);
+            e.opnd[SlotD1].b = {32'd0, results[s] ? 32'(n) : ~32'(n)};
+            free[pd] = 1'b0;
+            writes[s] = 1'b1;
+          end
+        end else if (roll < 5) begin
+          int pd;
+          pd = $urandom_range(NumPreds - 1);
+          if (free[pd]) begin
+            cond_t c;
+            c = '{en: 1'($urandom_range(1)), neg: 1'($urandom_range(1)), is_new: 1'b0,
+                  pred: 2'($urandom_range(NumPreds - 1))};
+            e = with_cmp(e, s, pd, results[s], c);
+            free[pd] = 1'b0;
+            writes[s] = 1'b1;
+          end
+        end
+      end
+
+      // the .new values by the rules
+      fresh = old;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (writes[s] && ref_cond(e.pkt.uop[s].cond, old, old)) begin
+          fresh[e.pkt.uop[s].pd] = results[s];
+        end
+      end
+
+      // other slots read old or .new predicates
+      for (int s = 0; s < NumSlots; s++) begin
+        if (!writes[s] && $urandom_range(3) != 0) begin
+          cond_t c;
+          c = '{en: 1'($urandom_range(3) != 0), neg: 1'($urandom_range(1)),
+                is_new: 1'($urandom_range(1)), pred: 2'($urandom_range(NumPreds - 1))};
+          if (c.is_new && free[c.pred]) c.is_new = 1'b0;
+          if ($urandom_range(1) != 0) e = with_alu(e, s, c);
+          else e = with_store(e, s, c);
+        end
+      end
+
+      for (int s = 0; s < NumSlots; s++) begin
+        e.want_en[s] = e.pkt.uop[s].cls == UC_NOP || ref_cond(e.pkt.uop[s].cond, old, fresh);
+      end
+      e.check_en = 1'b1;
+      seq.push_back(e);
+      if ($urandom_range(3) == 0) seq.push_back(bubble());
+    end
+
+    enables_checked = 0;
+    run(seq);
+    $display("conditions: %0d packets checked", enables_checked);
+    if (enables_checked < packets / 2) begin
+      $display("FAIL random conditions: too few packets reached E1");
+      errors++;
+    end
+    trace_log.delete();
+    redirect_log.delete();
+    wdec_log.delete();
+    res_log.delete();
+  endtask
 
   task automatic test_random(int unsigned cycles);
     int unsigned start;
@@ -913,6 +1131,8 @@ module tb_flow;
     pc_wr_tid = '0;
     pc_wr_data = '0;
     sched_cfg = '0;
+    vec_issue = '0;
+    irq_park = '0;
     rf_trace = '0;
     st_w = '0;
     cycle = 0;
@@ -928,8 +1148,11 @@ module tb_flow;
     test_exceptions();
     test_park_and_owed();
     test_debug_access();
+    test_registered_kill();
+    test_irq_cancel();
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    test_random_conditions(400);
     test_random(20000);
 
     if (errors == 0) begin
