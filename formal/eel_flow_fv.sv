@@ -18,7 +18,8 @@ module eel_flow_fv
   input sched_cfg_t                          sched_cfg_i,
   input rf_trace_t                           rf_trace_i,
   input trace_st_t [NumPorts-1:0]            st_w_i,
-  input vec_issue_t                          vec_issue_i
+  input vec_issue_t                          vec_issue_i,
+  input irq_req_t  [MaxThreads-1:0]          irq_park_i
 );
 
   localparam int unsigned NumThreads = 2;
@@ -39,7 +40,7 @@ module eel_flow_fv
     logic [31:0]       ssr;
     logic [31:0]       cause;
     logic [31:0]       evb;
-    logic [31:0]       status;
+    logic              ie;
   } ctrl_t;
 
   // reset in the first cycle only
@@ -55,6 +56,7 @@ module eel_flow_fv
   redirect_t                        redirect;
   loop_upd_t                        loop_upd;
   wdec_t                            wdec;
+  wdec_t                            wdec_q;
   logic      [MaxThreads-1:0][31:0] pc;
   logic                             sched_wr_valid;
   logic      [31:0]                 sched_wr_data;
@@ -84,6 +86,7 @@ module eel_flow_fv
     .loop_upd_o      (loop_upd),
     .dstat_w_i       (dstat_w_i),
     .wdec_o          (wdec),
+    .wdec_q_o        (wdec_q),
     .run_ctl_i       (run_ctl_i),
     .pc_wr_valid_i   (pc_wr_valid_i),
     .pc_wr_tid_i     (pc_wr_tid_i),
@@ -96,17 +99,23 @@ module eel_flow_fv
     .st_w_i          (st_w_i),
     .trace_o         (trace),
     .vec_issue_i     (vec_issue_i),
+    .irq_park_i      (irq_park_i),
     .irq_ie_o        (irq_ie),
     .evb_o           (evb),
     .run_o           (run),
     .dbg_rsp_o       (dbg_rsp)
   );
 
-  // stage occupancy moves as eel_sched moves it
+  // stage occupancy moves as eel_sched moves it, and a registered park or
+  // exception removes every packet of its thread
   pipe_t pipe_q;
+  logic  kill_q;
+  tid_t  kill_tid_q;
 
   always_ff @(posedge clk_i) begin
     pipe_q <= pipe_i;
+    kill_q <= rst_n && wdec.valid && (wdec.park || wdec.exc);
+    kill_tid_q <= wdec.tid;
   end
 
   always_comb begin
@@ -119,6 +128,9 @@ module eel_flow_fv
     end else begin
       for (int s = StE1; s < NumStages; s++) begin
         assume (!pipe_i[s].valid || (pipe_q[s-1].valid && pipe_q[s-1].tid == pipe_i[s].tid));
+      end
+      for (int s = 0; s < NumStages; s++) begin
+        assume (!(kill_q && pipe_i[s].valid && pipe_i[s].tid == kill_tid_q));
       end
     end
   end
@@ -164,9 +176,18 @@ module eel_flow_fv
     end
   end
 
+  // registered copy of the decision
+  wdec_t wdec_shadow_q;
+
+  always_ff @(posedge clk_i) begin
+    wdec_shadow_q <= rst_n ? wdec : '0;
+  end
+
   // outcome of the packet in W
   always_comb begin
     if (rst_n) begin
+      assert (wdec_q == wdec_shadow_q);
+      assert (!(kill_q && wdec.valid && wdec.tid == kill_tid_q));
       assert (32'(wdec.commit) + 32'(wdec.park) + 32'(wdec.exc) == 32'(wdec.valid));
       assert (!wdec.valid || (pipe_i[StW].valid && wdec.tid == pipe_i[StW].tid));
       assert (!wdec.commit || !(|w_fault_q || port_error || port_retry));
@@ -186,13 +207,13 @@ module eel_flow_fv
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      ctrl[t].pc     = u_dut.pc_q[t];
-      ctrl[t].loop   = u_dut.loop_q[t];
-      ctrl[t].elr    = u_dut.elr_q[t];
-      ctrl[t].ssr    = u_dut.ssr_q[t];
-      ctrl[t].cause  = u_dut.cause_q[t];
-      ctrl[t].evb    = u_dut.evb_q[t];
-      ctrl[t].status = u_dut.status_q[t];
+      ctrl[t].pc    = u_dut.u_commit.pc_q[t];
+      ctrl[t].loop  = u_dut.u_commit.loop_q[t];
+      ctrl[t].elr   = u_dut.u_commit.elr_q[t];
+      ctrl[t].ssr   = u_dut.u_commit.ssr_q[t];
+      ctrl[t].cause = u_dut.u_commit.cause_q[t];
+      ctrl[t].evb   = u_dut.u_commit.evb_q[t];
+      ctrl[t].ie    = u_dut.u_commit.ie_q[t];
     end
   end
 
@@ -216,7 +237,7 @@ module eel_flow_fv
           assert (ctrl[t].ssr == ctrl_q[t].ssr);
           assert (ctrl[t].cause == ctrl_q[t].cause);
           assert (ctrl[t].evb == ctrl_q[t].evb);
-          assert (ctrl[t].status == ctrl_q[t].status);
+          assert (ctrl[t].ie == ctrl_q[t].ie);
         end
         if (parked_q[t] || (quiet_q[t] && !pc_written_q[t])) begin
           assert (ctrl[t].pc == ctrl_q[t].pc);

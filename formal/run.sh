@@ -20,7 +20,7 @@ faults=(
   "sched_resv|rtl/eel_sched.sv|!(sched_cfg_i.resv_en \&\& sched_cfg_i.resv_tid == turn_q);|1'b1;"
   "sched_scoreboard|rtl/eel_sched.sv|if (in_e2\[t\]) begin|if (1'b0) begin"
   "regfile_commit|rtl/eel_regfile.sv|if (commit \&\& w_own \&\& w_pred_en\[k\]) begin|if (w_own \&\& w_pred_en[k]) begin"
-  "flow_commit|rtl/eel_flow.sv|\&\& !data_err \&\& !data_retry;|\&\& !data_err;"
+  "flow_commit|rtl/eel_flow_commit.sv|\&\& !data_err \&\& !data_retry;|\&\& !data_err;"
 )
 
 # runs one proof from a tree, prints its status word

@@ -68,7 +68,7 @@ module eel_flow
   logic [MaxThreads-1:0][31:0]  ssr_q;
   logic [MaxThreads-1:0][31:0]  cause_q;
   logic [MaxThreads-1:0][31:0]  evb_q;
-  logic [MaxThreads-1:0][31:0]  status_q;
+  logic [MaxThreads-1:0]        ie_q;
 
   // running loop state and pending redirects
   loop_regs_t [MaxThreads-1:0]  run_q;
@@ -88,11 +88,7 @@ module eel_flow
   assign evb_o = evb_q;
   assign run_o = run_q;
 
-  always_comb begin
-    for (int t = 0; t < MaxThreads; t++) begin
-      irq_ie_o[t] = status_q[t][0];
-    end
-  end
+  assign irq_ie_o = ie_q;
 
   // R: flow fields and slot conditions
 
@@ -108,7 +104,7 @@ module eel_flow
     r_pkt.pc = r_pkt_i.pc;
     r_pkt.seq_pc = r_pkt_i.seq_pc;
     r_pkt.next_pc = r_pkt_i.next_pc;
-    r_pkt.offset_pc = r_pkt_i.pc + r_flow_uop.imm;
+    r_pkt.offset_pc = r_pkt_i.dbg || r_pkt_i.irq ? r_flow_uop.imm : r_pkt_i.pc + r_flow_uop.imm;
     r_pkt.loop_end = r_pkt_i.loop_end;
     r_pkt.fetch_err = r_pkt_i.fetch_err;
     r_pkt.illegal = r_pkt_i.illegal;
@@ -122,7 +118,6 @@ module eel_flow
     r_pkt.flow_slot = r_pkt_i.flow_slot;
     r_pkt.fl = r_flow_uop.fl;
     r_pkt.b_imm = r_flow_uop.b_imm;
-    r_pkt.imm = r_flow_uop.imm;
     r_pkt.d = r_flow_uop.d;
     r_pkt.pd = r_flow_uop.pd;
 
@@ -171,7 +166,7 @@ module eel_flow
   assign e1_fs = e1_pkt_q.flow_slot;
   assign e1_fop = e1_pkt_q.fl.op;
   // a debug write from the control port carries its value in imm
-  assign e1_rs = (e1_pkt_q.dbg && e1_pkt_q.b_imm) ? e1_pkt_q.imm : opnd_i[e1_fs].a[31:0];
+  assign e1_rs = (e1_pkt_q.dbg && e1_pkt_q.b_imm) ? e1_pkt_q.offset_pc : opnd_i[e1_fs].a[31:0];
   assign e1_rt = opnd_i[e1_fs].b[31:0];
   assign e1_run = run_q[e1_tid];
 
@@ -180,7 +175,7 @@ module eel_flow
   // before the entry is written.
   logic irq_fwd;
 
-  assign irq_fwd = pipe_i[StW].valid && w_q.irq && !w_q.doomed && status_q[e1_tid][0] &&
+  assign irq_fwd = pipe_i[StW].valid && w_q.irq && !w_q.doomed && ie_q[e1_tid] &&
                    pipe_i[StW].tid == e1_tid;
 
   // compare of cmpjump
@@ -270,10 +265,10 @@ module eel_flow
       CR_HIST:   cr_read = hist_i;
       CR_PC:     cr_read = e1_pkt_q.pc;
       CR_ELR:    cr_read = irq_fwd ? pc_q[e1_tid] : elr_q[e1_tid];
-      CR_SSR:    cr_read = irq_fwd ? status_q[e1_tid] : ssr_q[e1_tid];
+      CR_SSR:    cr_read = irq_fwd ? {31'd0, ie_q[e1_tid]} : ssr_q[e1_tid];
       CR_CAUSE:  cr_read = irq_fwd ? {16'd0, w_q.cause} : cause_q[e1_tid];
       CR_EVB:    cr_read = evb_q[e1_tid];
-      CR_STATUS: cr_read = irq_fwd ? (status_q[e1_tid] & ~32'd1) : status_q[e1_tid];
+      CR_STATUS: cr_read = {31'd0, ie_q[e1_tid] && !irq_fwd};
       CR_SCHED:  cr_read = {28'd0, sched_cfg_i.resv_tid, sched_cfg_i.resv_en,
                             sched_cfg_i.dynamic};
       CR_TID:    cr_read = {{(32 - TidW) {1'b0}}, e1_tid};
@@ -370,8 +365,8 @@ module eel_flow
     e1_stage.mwr = e1_pkt_q.mwr;
     e1_stage.memop = e1_pkt_q.memop;
     e1_stage.dbg = e1_pkt_q.dbg;
-    e1_stage.irq = e1_pkt_q.irq;
     e1_stage.pc = e1_pkt_q.pc;
+    e1_stage.irq = e1_pkt_q.irq;
     e1_stage.next_pc = e1_pkt_q.is_trap ? e1_pkt_q.seq_pc : outcome.next;
     e1_stage.loop_wr = e1_act ? outcome.loop_wr : '0;
     // A trap carries its next packet address for ELR, and a write to ELR up to
@@ -379,7 +374,7 @@ module eel_flow
     e1_stage.loop_val = outcome.loop_after;
     e1_stage.fault = e1_fault;
     e1_stage.trap = e1_pkt_q.is_trap && !e1_pkt_q.fetch_err && !e1_pkt_q.illegal;
-    e1_stage.cause = e1_pkt_q.irq ? (CauseIrq | 16'(e1_pkt_q.imm[IrqLineW-1:0])) : e1_cause;
+    e1_stage.cause = e1_pkt_q.irq ? (CauseIrq | 16'(e1_pkt_q.offset_pc[IrqLineW-1:0])) : e1_cause;
     e1_stage.vector = e1_vector;
     e1_stage.is_wait = e1_pkt_q.is_wait;
     e1_stage.rte = outcome.flow_en && e1_fop == FL_RTE;
@@ -442,7 +437,7 @@ module eel_flow
     .ssr_o(ssr_q),
     .cause_o(cause_q),
     .evb_o(evb_q),
-    .status_o(status_q),
+    .ie_o(ie_q),
     .sched_wr_valid_o(sched_wr_valid_o),
     .sched_wr_data_o(sched_wr_data_o),
     .dbg_commit_o(dbg_commit),
@@ -455,8 +450,12 @@ module eel_flow
 
   // redirects
 
-  redirect_t   redirect_d;
-  redirect_t   redirect_q;
+  logic        redirect_valid_d;
+  tid_t        redirect_tid_d;
+  logic [31:0] redirect_pc_d;
+  logic        redirect_valid_q;
+  tid_t        redirect_tid_q;
+  logic [31:0] redirect_pc_q;
   thread_vec_t start_req;
   thread_vec_t owed_pick;
   logic        owed_any;
@@ -480,29 +479,23 @@ module eel_flow
   end
 
   always_comb begin
-    redirect_d = '0;
+    redirect_valid_d = 1'b0;
+    redirect_tid_d = '0;
+    redirect_pc_d = '0;
     owed_pick = '0;
     if (w_redirect) begin
-      redirect_d.valid = 1'b1;
-      redirect_d.tid = w_tid;
-      redirect_d.pc = w_redirect_pc;
-      {redirect_d.lc1, redirect_d.sa1, redirect_d.lc0, redirect_d.sa0} = loop_q[w_tid];
+      redirect_valid_d = 1'b1;
+      redirect_tid_d = w_tid;
+      redirect_pc_d = w_redirect_pc;
     end else if (e1_redirect) begin
-      redirect_d.valid = 1'b1;
-      redirect_d.tid = e1_tid;
-      redirect_d.pc = outcome.next;
-      {redirect_d.lc1, redirect_d.sa1, redirect_d.lc0, redirect_d.sa0} = outcome.loop_after;
+      redirect_valid_d = 1'b1;
+      redirect_tid_d = e1_tid;
+      redirect_pc_d = outcome.next;
     end else if (owed_any) begin
       owed_pick[owed_tid] = 1'b1;
-      redirect_d.valid = 1'b1;
-      redirect_d.tid = owed_tid;
-      if (start_req[owed_tid]) begin
-        redirect_d.pc = pc_q[owed_tid];
-        {redirect_d.lc1, redirect_d.sa1, redirect_d.lc0, redirect_d.sa0} = loop_q[owed_tid];
-      end else begin
-        redirect_d.pc = owed_pc_q[owed_tid];
-        {redirect_d.lc1, redirect_d.sa1, redirect_d.lc0, redirect_d.sa0} = run_q[owed_tid];
-      end
+      redirect_valid_d = 1'b1;
+      redirect_tid_d = owed_tid;
+      redirect_pc_d = start_req[owed_tid] ? pc_q[owed_tid] : owed_pc_q[owed_tid];
     end
   end
 
@@ -530,15 +523,25 @@ module eel_flow
     end
   end
 
-  assign redirect_o = redirect_q;
+  // The loop state of a redirect is the running state of its thread after the
+  // redirect's own cycle, where every source above leaves it, so it is read
+  // from run_q behind the register instead of being registered twice.
+  assign redirect_o.valid = redirect_valid_q;
+  assign redirect_o.tid = redirect_tid_q;
+  assign redirect_o.pc = redirect_pc_q;
+  assign {redirect_o.lc1, redirect_o.sa1, redirect_o.lc0, redirect_o.sa0} = run_q[redirect_tid_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      redirect_q <= '0;
+      redirect_valid_q <= 1'b0;
+      redirect_tid_q <= '0;
+      redirect_pc_q <= '0;
       owed_q <= '0;
       owed_pc_q <= '0;
     end else begin
-      redirect_q <= redirect_d;
+      redirect_valid_q <= redirect_valid_d;
+      redirect_tid_q <= redirect_tid_d;
+      redirect_pc_q <= redirect_pc_d;
       owed_q <= owed_d;
       owed_pc_q <= owed_pc_d;
     end

@@ -29,7 +29,7 @@ module eel_flow_commit
   output logic [MaxThreads-1:0][31:0]   ssr_o,
   output logic [MaxThreads-1:0][31:0]   cause_o,
   output logic [MaxThreads-1:0][31:0]   evb_o,
-  output logic [MaxThreads-1:0][31:0]   status_o,
+  output logic [MaxThreads-1:0]         ie_o,
 
   output logic                          sched_wr_valid_o,
   output logic [31:0]                   sched_wr_data_o,
@@ -56,7 +56,8 @@ module eel_flow_commit
   logic [MaxThreads-1:0][31:0]  ssr_q;
   logic [MaxThreads-1:0][31:0]  cause_q;
   logic [MaxThreads-1:0][31:0]  evb_q;
-  logic [MaxThreads-1:0][31:0]  status_q;
+  // STATUS holds only IE
+  logic [MaxThreads-1:0]        ie_q;
 
   assign pc_o = pc_q;
   assign loop_o = loop_q;
@@ -64,7 +65,7 @@ module eel_flow_commit
   assign ssr_o = ssr_q;
   assign cause_o = cause_q;
   assign evb_o = evb_q;
-  assign status_o = status_q;
+  assign ie_o = ie_q;
 
   // outcome of the packet in W
 
@@ -77,6 +78,7 @@ module eel_flow_commit
   logic        w_park;
   logic        w_commit;
   logic        w_kill;
+  logic        arch_commit;
   logic [31:0] w_cr_val;
   logic        park_entry;
   logic [15:0] park_cause;
@@ -109,6 +111,7 @@ module eel_flow_commit
   assign park_cause = CauseIrq | 16'(irq_park_i[w_tid].line);
   assign w_commit = w_valid && !w_i.fault && !data_err && !data_retry;
   assign w_kill = w_exc || w_retry;
+  assign arch_commit = w_commit && !w_i.mwr;
 
   assign wdec_o.valid = w_valid || irq_kill;
   assign wdec_o.tid = w_tid;
@@ -139,33 +142,31 @@ module eel_flow_commit
   // the handler's first packet was already issued from the vector buffer for
   // the vector that is current now. Otherwise they are removed and fetch is
   // sent to the vector, or back to the next packet when IE was cleared.
-  thread_vec_t                 fast_q;
-  thread_vec_t                 fast_d;
-  logic [MaxThreads-1:0][31:0] fast_pc_q;
-  logic [MaxThreads-1:0][31:0] fast_pc_d;
+  thread_vec_t fast_q;
+  thread_vec_t fast_d;
+  logic        evb_write;
 
   assign w_irq = pipe_i[StW].valid && !w_i.doomed && w_i.irq;
-  assign irq_take = w_irq && status_q[w_tid][0];
-  assign irq_keep = irq_take && fast_q[w_tid] && fast_pc_q[w_tid] == {evb_q[w_tid][31:7], VecIrq};
+  assign irq_take = w_irq && ie_q[w_tid];
+  assign irq_keep = irq_take && fast_q[w_tid];
   assign irq_kill = w_irq && !irq_keep;
+  assign evb_write = arch_commit && w_i.cr_en && w_i.cr_num == CR_EVB;
 
-  // A handler packet issued from the vector buffer in the cycle of a park or
-  // fault is removed with the younger packets one cycle later, so the kill
-  // wins over the issue. A doomed micro-op ends the claim as well.
+  // The issued handler packet counts only for the vector it was fetched from,
+  // so an EVB write ends the claim. A handler packet issued in the cycle of a
+  // park or fault is removed with the younger packets one cycle later, and a
+  // doomed micro-op ends the claim as well.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
       fast_d[t] = fast_q[t];
-      fast_pc_d[t] = fast_pc_q[t];
       if (vec_issue_i.valid && vec_issue_i.tid == tid_t'(t)) begin
-        fast_d[t] = 1'b1;
-        fast_pc_d[t] = vec_issue_i.pc;
+        fast_d[t] = vec_issue_i.pc == {evb_q[t][31:7], VecIrq};
       end
-      if (((pipe_i[StW].valid && w_i.irq) || w_kill) && w_tid == tid_t'(t)) begin
+      if (((pipe_i[StW].valid && w_i.irq) || w_kill || evb_write) && w_tid == tid_t'(t)) begin
         fast_d[t] = 1'b0;
       end
       if (t >= NUM_THREADS) begin
         fast_d[t] = 1'b0;
-        fast_pc_d[t] = '0;
       end
     end
   end
@@ -173,10 +174,8 @@ module eel_flow_commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fast_q <= '0;
-      fast_pc_q <= '0;
     end else begin
       fast_q <= fast_d;
-      fast_pc_q <= fast_pc_d;
     end
   end
 
@@ -186,14 +185,12 @@ module eel_flow_commit
   logic [6:0]  entry_vector;
   logic [31:0] entry_elr;
   logic [31:0] entry_pc;
-  logic        arch_commit;
 
   assign entry = w_exc || irq_take || park_entry;
   assign entry_cause = irq_take ? w_i.cause : wdec_o.cause;
   assign entry_vector = irq_take || park_entry ? VecIrq : w_i.fault ? w_i.vector : VecDataErr;
   assign entry_elr = irq_take ? pc_q[w_tid] : w_i.fault && w_i.trap ? w_i.next_pc : w_i.pc;
   assign entry_pc = {evb_q[w_tid][31:7], entry_vector};
-  assign arch_commit = w_commit && !w_i.mwr;
 
   // redirect from W
   assign redirect_o = w_kill || irq_kill;
@@ -206,7 +203,7 @@ module eel_flow_commit
   logic [MaxThreads-1:0][31:0] ssr_d;
   logic [MaxThreads-1:0][31:0] cause_d;
   logic [MaxThreads-1:0][31:0] evb_d;
-  logic [MaxThreads-1:0][31:0] status_d;
+  logic [MaxThreads-1:0]       ie_d;
 
   always_comb begin
     pc_d = pc_q;
@@ -215,7 +212,7 @@ module eel_flow_commit
     ssr_d = ssr_q;
     cause_d = cause_q;
     evb_d = evb_q;
-    status_d = status_q;
+    ie_d = ie_q;
 
     for (int t = 0; t < MaxThreads; t++) begin
       logic here;
@@ -234,7 +231,7 @@ module eel_flow_commit
           end
         end
         if (w_i.rte) begin
-          status_d[t] = ssr_q[t];
+          ie_d[t] = ssr_q[t][0];
         end
         if (w_i.cr_en) begin
           unique case (w_i.cr_num)
@@ -242,7 +239,7 @@ module eel_flow_commit
             CR_SSR:    ssr_d[t] = w_cr_val;
             CR_CAUSE:  cause_d[t] = w_cr_val;
             CR_EVB:    evb_d[t] = w_cr_val;
-            CR_STATUS: status_d[t] = w_cr_val;
+            CR_STATUS: ie_d[t] = w_cr_val[0];
             default:   ;
           endcase
         end
@@ -252,8 +249,8 @@ module eel_flow_commit
       if (entry && here) begin
         pc_d[t] = entry_pc;
         elr_d[t] = entry_elr;
-        ssr_d[t] = status_q[t];
-        status_d[t] = status_q[t] & ~32'd1;
+        ssr_d[t] = {31'd0, ie_q[t]};
+        ie_d[t] = 1'b0;
         cause_d[t] = {16'd0, entry_cause};
       end
 
@@ -269,7 +266,7 @@ module eel_flow_commit
         ssr_d[t] = '0;
         cause_d[t] = '0;
         evb_d[t] = '0;
-        status_d[t] = '0;
+        ie_d[t] = 1'b0;
       end
     end
   end
@@ -282,7 +279,7 @@ module eel_flow_commit
       ssr_q <= '0;
       cause_q <= '0;
       evb_q <= '0;
-      status_q <= '0;
+      ie_q <= '0;
     end else begin
       pc_q <= pc_d;
       loop_q <= loop_d;
@@ -290,7 +287,7 @@ module eel_flow_commit
       ssr_q <= ssr_d;
       cause_q <= cause_d;
       evb_q <= evb_d;
-      status_q <= status_d;
+      ie_q <= ie_d;
     end
   end
 
@@ -321,7 +318,7 @@ module eel_flow_commit
     always_comb begin
       trace_cr_en = w_i.cr_en || w_i.rte;
       trace_cr_num = w_i.rte ? CR_STATUS : w_i.cr_num;
-      trace_cr_val = w_i.rte ? ssr_q[w_tid] : w_cr_val;
+      trace_cr_val = w_i.rte ? {31'd0, ssr_q[w_tid][0]} : w_cr_val;
     end
 
     eel_flow_trace #(
@@ -372,7 +369,7 @@ module eel_flow_commit
   `EEL_ASSERT(IrqKeepFast, irq_keep |-> fast_q[w_tid])
   `EEL_COVER(IrqKeep, irq_keep)
   `EEL_COVER(IrqCancel, w_irq && !irq_take)
-  `EEL_ASSERT(ParkEntryIe, park_entry |-> status_q[w_tid][0])
+  `EEL_ASSERT(ParkEntryIe, park_entry |-> ie_q[w_tid])
   `EEL_COVER(ParkEntry, park_entry)
   `EEL_ASSERT(SchedWriteOnCommit, !sched_wr_valid_o || $past(arch_commit))
   `EEL_ASSERT_KNOWN(WdecKnown, wdec_o.valid)
@@ -401,10 +398,10 @@ module eel_flow_commit
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_ctrl_checks
     `EEL_ASSERT(CtrlOnEvent, !ctrl_event[t] |=> $stable({loop_q[t], elr_q[t], ssr_q[t], cause_q[t],
-                                                        evb_q[t], status_q[t]}))
+                                                        evb_q[t], ie_q[t]}))
     `EEL_ASSERT(PcOnEvent, !(ctrl_event[t] || pc_written[t]) |=> $stable(pc_q[t]))
     `EEL_ASSERT(ParkKeepsCtrl, parked[t] |=> $stable({pc_q[t], loop_q[t], elr_q[t], ssr_q[t],
-                                                      cause_q[t], evb_q[t], status_q[t]}))
+                                                      cause_q[t], evb_q[t], ie_q[t]}))
     `EEL_ASSERT(ExcKeepsLoop, excepted[t] |=> $stable({loop_q[t], evb_q[t]}))
   end
 `endif

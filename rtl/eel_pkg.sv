@@ -571,7 +571,8 @@ package eel_pkg;
   typedef logic [NumLoopRegs-1:0][31:0] loop_regs_t;
 
   // fields of the packet in E1 that eel_flow uses, with the flow slot's
-  // micro-op already selected in R
+  // micro-op already selected in R; offset_pc holds imm for a debug access
+  // or an interrupt entry
   typedef struct packed {
     logic [31:0] pc;
     logic [31:0] seq_pc;
@@ -590,7 +591,6 @@ package eel_pkg;
     logic [1:0]  flow_slot;
     flow_uop_t   fl;
     logic        b_imm;
-    logic [31:0] imm;
     reg_ref_t    d;
     logic [1:0]  pd;
   } flow_pkt_t;

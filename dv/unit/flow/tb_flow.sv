@@ -353,6 +353,16 @@ module tb_flow;
     return e;
   endfunction
 
+  function automatic void check_decision_pc();
+    if (wdec.pc !== stage[StW].pkt.pc) begin
+      if (errors < 10) begin
+        $display("FAIL decision of t%0d names %08x, W holds %08x", wdec.tid, wdec.pc,
+                 stage[StW].pkt.pc);
+      end
+      errors++;
+    end
+  endfunction
+
   function automatic void check_enables();
     enables_checked++;
     if (en_e1 !== stage[StE1].want_en) begin
@@ -497,6 +507,7 @@ module tb_flow;
                                          redirect.pc, redirect.sa0, redirect.lc0, redirect.sa1,
                                          redirect.lc1));
       end
+      if (wdec.valid && !stage[StW].pkt.irq && !stage[StW].pkt.dbg) check_decision_pc();
       if (wdec.valid) begin
         string outcome;
         outcome = wdec.commit ? "commit" : wdec.park ? "park" : "exc";
@@ -855,9 +866,9 @@ module tb_flow;
                                            "t2 00001254 sa0=0 lc0=0 sa1=0 lc1=0",
                                            "t2 00001230 sa0=0 lc0=0 sa1=0 lc1=0",
                                            "t2 00001210 sa0=0 lc0=0 sa1=0 lc1=0"});
-    if (dut.elr_q[2] !== 32'h1230 || dut.ssr_q[2] !== 32'h0 || dut.status_q[2] !== 32'h0) begin
+    if (dut.elr_q[2] !== 32'h1230 || dut.ssr_q[2] !== 32'h0 || dut.ie_q[2] !== 1'b0) begin
       $display("FAIL exception registers elr=%08x ssr=%08x status=%08x", dut.elr_q[2],
-               dut.ssr_q[2], dut.status_q[2]);
+               dut.ssr_q[2], dut.ie_q[2]);
       errors++;
     end
     e1_log.delete();
