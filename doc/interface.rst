@@ -254,7 +254,10 @@ Commit trace
 
 ``trace_o`` carries one record for each packet that commits or takes an
 exception, in the cycle after the packet's W stage, and one when a thread takes
-an interrupt. Records of one thread come in program order.
+an interrupt. Records of one thread come in program order. The trace exists
+only when the core is built with the parameter ``TRACE`` set to 1, as every
+testbench does. Synthesis and layout leave ``TRACE`` at its default of 0, and
+``trace_o`` is then driven to zero.
 
 .. list-table::
    :header-rows: 1
@@ -279,7 +282,7 @@ an interrupt. Records of one thread come in program order.
        32 M0, 33 M1, 34 CS0, 35 CS1. A pair appears as its two registers.
    * - ``pred_en[3:0]``, ``pred[3:0]``
      - Predicate writes and values
-   * - ``cr[3:0]``
+   * - ``cr[5:0]``
      - Writes of the other control registers (``en``, ``num``, ``data``),
        including the loop counts that a loop-end packet changes
    * - ``st[1:0]``

@@ -193,25 +193,151 @@ places its result on the lane of its slot through ``flow_res_o``.
 Flow, commit and exceptions
 ---------------------------
 
-``eel_flow`` evaluates every slot's condition in E1 (``en_e1_o``), taking
-``.new`` values from the compares of the same packet (``cmp_e1_i``), and
-tells the data units in ``req_ok_e1_o`` whether the packet may send requests.
-It clears ``req_ok_e1_o`` when the packet is illegal, has a fetch error, holds
-a trap or has a misaligned access with its condition true.
+``eel_flow`` resolves conditions, branches and hardware loops in E1, decides
+every packet's outcome in W, and owns the architectural PC (the address of the
+next packet to execute), SA0, LC0, SA1, LC1, ELR, SSR, CAUSE, EVB and STATUS of
+each thread. It is built from four modules.
 
-In W it decides the packet's outcome from the faults carried from E1 and the
-two port statuses, in this priority: fetch error, illegal packet, trap,
-misaligned access, data ERROR, then park if any access was retried, and commit
-otherwise. An ERROR on one port beats a RETRY on the other.
+.. list-table::
+   :header-rows: 1
 
-It owns the architectural PC (the address of the next packet to execute) of
-each thread, SA0, LC0, SA1, LC1, ELR, SSR, CAUSE, EVB and STATUS. It keeps a
-running copy of the loop registers that every packet updates in E1 in
-program order, sends it with every redirect, and resets it to the committed
-values when a packet parks or faults.
+   * - Module
+     - Work
+   * - ``eel_flow``
+     - Flow fields of the R-stage packet, the stage registers, the running
+       loop state, redirects and the debug read
+   * - ``eel_flow_cond``
+     - Slot conditions and ``.new`` predicates in E1
+   * - ``eel_flow_branch``
+     - Next address, loop back edges and loop register writes in E1
+   * - ``eel_flow_commit``
+     - Decision in W, exception and interrupt entry, architectural registers
+   * - ``eel_flow_trace``
+     - Commit trace, present only with ``TRACE`` = 1
 
-The commit trace is registered, so a record appears in the cycle after its
-packet's W stage.
+Only the fields that a later stage needs are registered: the flow slot's
+micro-op is selected in R, and the offset target (PC plus ``imm``) is added
+there.
+
+Conditions
+~~~~~~~~~~
+
+``.new`` predicates are one level deep. An instruction that writes a predicate
+(an ALU32 compare, predicate logic or cmpjump) may be conditional on a
+predicate before the packet but not on a ``.new`` one, and the pre-decoder
+marks such a packet illegal. A predicate has at most one writer in a packet.
+The enable of a writer is therefore known from ``preds_i`` and the micro-op
+fields alone, both registered in R.
+
+The ``.new`` value of Pn is the result of its writer (``cmp_e1_i[s].val[0]``,
+or the compare of cmpjump inside ``eel_flow``) when the writer is enabled, and
+Pn before the packet otherwise. Each slot's enable ``en_e1_o`` is its own
+condition applied to that value, so it follows the E1 compares by an AND-OR
+select and an XOR. In ``{ if (P1) P0 = cmp.eq(R2,R3); if (P0.new) memw(R4) =
+R5 }`` with P1 false, the store reads P0 as it was before the packet, whatever
+the compare gives.
+
+``req_ok_e1_o`` tells the data units whether the packet may send requests. It
+is cleared when the packet is illegal, has a fetch error, holds a trap, has a
+misaligned access with its condition true, or is doomed by an owed redirect.
+
+Branches and loops
+~~~~~~~~~~~~~~~~~~
+
+Only one bit of branch resolution depends on the E1 compares: the enable of the
+flow slot, or the compare of cmpjump, which is never conditional.
+``eel_flow_branch`` forms the next address, its match against the ``next_pc``
+of fetch and the loop register writes once for each value of that bit, from
+the operands and the running loop state, and the bit selects one of the two
+results. The redirect is therefore still formed in E1 and registered, so fetch
+sees a taken branch or a wrong ``next_pc`` during the packet's E2 in both
+modes.
+
+The running copy of the loop registers is updated by every packet in E1, in
+program order, and is set back to the committed values when a packet of the
+thread parks or faults in W, or on start or step. A redirect that loses the
+port to an older one stays owed. While a redirect of a thread is owed, its
+packets that reach E1 are doomed: they send no request and leave W with no
+decision.
+
+The loop state that a redirect sends (``redirect_o.sa0`` to ``lc1``) is not
+registered with it. Every source of a redirect leaves the running copy of its
+thread equal to the state it sends, so ``redirect_o`` reads that copy, indexed
+by its registered thread number.
+
+Decision in W
+~~~~~~~~~~~~~
+
+The outcome is decided from the faults carried from E1 and the two port
+statuses, in this priority: fetch error, illegal packet, trap, misaligned
+access, data ERROR, then park if any access was retried, and commit otherwise.
+An ERROR on one port beats a RETRY on the other.
+
+The decision is driven on ``wdec_o`` in W and registered on ``wdec_q_o``, which
+is visible in the following cycle. In its own cycle ``wdec_o`` drives only the
+commit write enables of ``eel_regfile``, the replay entries of ``eel_du`` and
+the commit of the registers of ``eel_flow`` (and the trace). ``eel_sched`` and
+``eel_ctl`` act on ``wdec_q_o``, and the redirect of a park or exception is
+registered as every other redirect. The younger packets of a thread that parks
+or faults in cycle c are removed in cycle c+1 in every stage. ``eel_flow``
+handles the packets that are still valid in cycle c as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Younger packet in cycle c
+     - Effect in ``eel_flow``
+   * - E1
+     - Its update of the running loop state is overridden by the reset to
+       the committed state, and its redirect loses to the redirect of W.
+   * - E2
+     - Its loop update to fetch (``loop_upd_o``) still leaves. The redirect
+       of cycle c+1 overwrites the loop state of fetch.
+   * - E3
+     - Removed in W in cycle c+1, so it gets no decision.
+
+A handler packet that leaves the vector buffer in cycle c is removed with the
+others, and its claim for the entry ends in cycle c as well.
+
+The registers of ``eel_flow`` change only when their thread has a decision in
+W, an interrupt entry micro-op in W, or, for PC, a write from the control port.
+STATUS holds only IE, and EVB bits 6:0 are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Per thread
+     - Written by
+   * - PC
+     - 32 bits
+     - Commit, entry, control port
+   * - SA0, LC0, SA1, LC1
+     - 4 x 32 bits
+     - Commit
+   * - ELR, SSR, CAUSE
+     - 3 x 32 bits
+     - Commit (tfrcr), entry
+   * - EVB
+     - 25 bits
+     - Commit (tfrcr)
+   * - STATUS.IE
+     - 1 bit
+     - Commit (tfrcr, rte), entry
+   * - Running loop state
+     - 4 x 32 bits
+     - Every packet in E1, reset by park, fault, start and step
+   * - Owed redirect
+     - 1 + 32 bits
+     - Redirect that lost the port, start and step
+
+Commit trace
+~~~~~~~~~~~~
+
+The trace is generated only when ``TRACE`` is 1, as it is in every testbench.
+It is registered, so a record appears in the cycle after its packet's W stage.
+With ``TRACE`` = 0 ``trace_o`` is zero, and neither its record registers nor
+the memop records held between two passes are built.
 
 Park and replay
 ---------------
@@ -247,12 +373,13 @@ zero-extended u5) carried from the first pass, and the write micro-op uses
 them in E1 of the next cycle. A write pass whose first pass sent no lock-read
 (a packet on a wrong path) sends nothing.
 
-The first pass commits the packet's registers, PC and loop counts in W. Its
-trace record is held and sent at the write micro-op's W with the write-unlock
-merged into ``st``, so a memop packet has one record. The write micro-op
-commits nothing else, never redirects and never parks or faults. A step or a
-wait of a memop packet ends at the write micro-op's W. The write micro-op is
-not counted in ISSUED, and a cycle in which it issues is not counted in EMPTY.
+The first pass commits the packet's registers, PC and loop counts in W. With
+the trace built, its record is held and sent at the write micro-op's W with
+the write-unlock merged into ``st``, so a memop packet has one record. The
+write micro-op commits nothing else, never redirects and never parks or
+faults. A step or a wait of a memop packet ends at the write micro-op's W. The
+write micro-op is not counted in ISSUED, and a cycle in which it issues is not
+counted in EMPTY.
 
 To bound starvation, a new memop first pass is held while another thread has
 been woken and has not re-issued its parked packet. The hold rests on these
@@ -285,9 +412,33 @@ woken thread whose replay has not issued, is abandoned with ``abandon_o`` when
 the micro-op is sent.
 
 ``eel_flow`` takes the entry when the micro-op reaches W, unless STATUS.IE is
-clear by then. It writes the trace record of the interrupt in that W slot. An
+clear by then, and writes the trace record of the interrupt in that W slot. An
 older packet's redirect removes the micro-op, and it is sent again. An older
-fault removes it as well, and its exception clears IE.
+packet that faults or parks removes it with the other younger packets in the
+cycle after its own W, so the micro-op gets no decision, and the exception
+clears IE.
+
+The entry is cancelled (cover point ``IrqCancel`` of ``eel_flow_commit``) when
+the micro-op reaches W with IE clear. ``eel_sched`` selects the micro-op only
+while IE is set, so a cancel happens exactly when an older packet of the same
+thread clears IE and commits while the micro-op is on its way. That packet is a
+tfrcr to STATUS with bit 0 clear, or an rte whose SSR has bit 0 clear, and it
+is in R, E1, E2, E3 or W in the cycle in which ``eel_sched`` selects the
+micro-op. It therefore commits zero to four cycles after the selection, while
+the micro-op is between S and E3, and the micro-op reaches W five cycles after
+its selection. A cancelled micro-op writes no register and no trace record.
+``wdec_o`` marks it with ``exc`` and a cause with bit 7 clear, which removes a
+handler packet already issued from the vector buffer, and fetch is redirected
+to the thread's PC, the packet after the one that cleared IE. The line stays
+pending and is taken once IE is set again.
+
+A non-reserved thread's micro-op is selected in the first cycle in which the
+thread's issue is held (cycle 2 of the table below), unless that cycle is the
+reserved thread's own turn or a write micro-op's turn, which delays it by one
+cycle. A directed test therefore lets the thread, with IE set, issue the tfrcr
+to STATUS in one of the five cycles before its issue is held, for example by
+raising the line in turn at each offset from three cycles before to one cycle
+after the cycle in which the tfrcr packet is selected.
 
 ``eel_fetch`` keeps the reserved thread's packet at EVB + 0x60 decoded in a
 one-entry vector buffer. The line is requested ahead of every thread, decoded
