@@ -88,14 +88,20 @@ The flow proof checks the decision of ``eel_flow`` on its own:
 * ``req_ok_e1_o`` is low for a valid E1 packet with any of these early faults,
   so no store request leaves from such a packet,
 * a thread with no packet in W, or whose W packet parks, keeps PC, SA0, LC0,
-  SA1, LC1, ELR, SSR, CAUSE, EVB and STATUS (PC may change only by a control
-  port write), and an exception changes neither the loop registers nor EVB,
-* a SCHED write follows a commit.
+  SA1, LC1, ELR, SSR, CAUSE, EVB and STATUS.IE (PC may change only by a
+  control port write), and an exception changes neither the loop registers
+  nor EVB,
+* a SCHED write follows a commit,
+* ``wdec_q_o`` equals ``wdec_o`` of the previous cycle,
+* a thread whose park or exception is on ``wdec_q_o`` gets no decision in
+  that cycle, when the harness removes its packets from every stage as
+  ``eel_sched`` does.
 
 In simulation, ``GprWriteEnable``, ``PredCommit``, ``UsrCommit`` and
 ``HistCommit`` in ``eel_regfile`` and ``WdecExclusive``, ``CommitClean``,
-``ParkOnRetry``, ``NoRequestOnFault``, ``CtrlOnEvent``, ``PcOnEvent``,
-``ParkKeepsCtrl`` and ``ExcKeepsLoop`` in ``eel_flow`` check commit atomicity.
+``ParkOnRetry`` and ``NoRequestOnFault`` in ``eel_flow`` and ``CtrlOnEvent``,
+``PcOnEvent``, ``ParkKeepsCtrl``, ``ExcKeepsLoop``, ``WdecRegistered`` and
+``NoDecisionAfterKill`` in ``eel_flow_commit`` check commit atomicity.
 
 Memory writes are performed by the memory only under the port contract. The
 core guarantees that no request leaves from a packet whose fault is known in
@@ -122,6 +128,9 @@ Each assumption is a guarantee of another unit or of the decoder.
        wait.
    * - register file, flow
      - ``pipe_i`` advances one stage per cycle and can only lose packets.
+   * - flow
+     - In the cycle after a park or exception in W, ``pipe_i`` holds no
+       packet of that thread.
    * - register file
      - A W packet writes each register, predicate and HIST at most once, never
        both sets and writes USR, names no odd pair, and a flow result never

@@ -369,10 +369,9 @@ module eel_flow
     e1_stage.irq = e1_pkt_q.irq;
     e1_stage.next_pc = e1_pkt_q.is_trap ? e1_pkt_q.seq_pc : outcome.next;
     e1_stage.loop_wr = e1_act ? outcome.loop_wr : '0;
-    e1_stage.loop_dec = outcome.loop_dec;
-    e1_stage.loop_sa = e1_fop == FL_LOOP ? e1_pkt_q.offset_pc : e1_rs;
-    e1_stage.loop_lc = e1_fop == FL_LOOP && !e1_pkt_q.fl.regcount ? {22'd0, e1_pkt_q.fl.cnt} :
-                                                                   e1_rs;
+    // A trap carries its next packet address for ELR, and a write to ELR up to
+    // SCHED carries its value in place of SA0, which such a packet never writes.
+    e1_stage.loop_val = outcome.loop_after;
     e1_stage.fault = e1_fault;
     e1_stage.trap = e1_pkt_q.is_trap && !e1_pkt_q.fetch_err && !e1_pkt_q.illegal;
     e1_stage.cause = e1_pkt_q.irq ? (CauseIrq | 16'(e1_pkt_q.offset_pc[IrqLineW-1:0])) : e1_cause;
@@ -383,10 +382,10 @@ module eel_flow
     e1_stage.cr_num = cr_num_e'(e1_pkt_q.fl.cr);
     if (e1_stage.cr_en) begin
       unique case (e1_pkt_q.fl.cr)
-        CR_EVB:    e1_stage.loop_sa = {e1_rs[31:7], 7'd0};
-        CR_STATUS: e1_stage.loop_sa = {31'd0, e1_rs[0]};
-        CR_SCHED:  e1_stage.loop_sa = {28'd0, e1_rs[3:0]};
-        default:   e1_stage.loop_sa = e1_rs;
+        CR_EVB:    e1_stage.loop_val[LoopSa0] = {e1_rs[31:7], 7'd0};
+        CR_STATUS: e1_stage.loop_val[LoopSa0] = {31'd0, e1_rs[0]};
+        CR_SCHED:  e1_stage.loop_val[LoopSa0] = {28'd0, e1_rs[3:0]};
+        default:   e1_stage.loop_val[LoopSa0] = e1_rs;
       endcase
     end
   end

@@ -86,12 +86,10 @@ module eel_flow_branch
 
     if (!taken && pkt_i.loop_end[0]) begin
       result.loop_wr[LoopLc0] = 1'b1;
-      result.loop_dec[0] = 1'b1;
       result.loop_after[LoopLc0] = lc0_above ? run_i[LoopLc0] - 32'd1 : '0;
     end
     if (!taken && pkt_i.loop_end[1] && !back0) begin
       result.loop_wr[LoopLc1] = 1'b1;
-      result.loop_dec[1] = 1'b1;
       result.loop_after[LoopLc1] = lc1_above ? run_i[LoopLc1] - 32'd1 : '0;
     end
 

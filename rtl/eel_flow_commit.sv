@@ -88,7 +88,7 @@ module eel_flow_commit
   logic        irq_kill;
 
   // a write to ELR up to SCHED carries its value in place of SA0
-  assign w_cr_val = w_i.loop_sa;
+  assign w_cr_val = w_i.loop_val[LoopSa0];
   assign w_tid = pipe_i[StW].tid;
   assign w_valid = pipe_i[StW].valid && !w_i.doomed && !w_i.irq;
 
@@ -192,27 +192,6 @@ module eel_flow_commit
   assign entry_elr = irq_take ? pc_q[w_tid] : w_i.fault && w_i.trap ? w_i.next_pc : w_i.pc;
   assign entry_pc = {evb_q[w_tid][31:7], entry_vector};
 
-  // loop registers written by the packet
-  // Every older packet of the thread has committed, so the committed count is
-  // the count that the packet decremented in E1.
-  loop_regs_t loop_cur;
-  loop_regs_t loop_new;
-
-  assign loop_cur = loop_q[w_tid];
-
-  always_comb begin
-    loop_new[LoopSa0] = w_i.loop_sa;
-    loop_new[LoopSa1] = w_i.loop_sa;
-    loop_new[LoopLc0] = w_i.loop_lc;
-    loop_new[LoopLc1] = w_i.loop_lc;
-    if (w_i.loop_dec[0]) begin
-      loop_new[LoopLc0] = |loop_cur[LoopLc0][31:1] ? loop_cur[LoopLc0] - 32'd1 : '0;
-    end
-    if (w_i.loop_dec[1]) begin
-      loop_new[LoopLc1] = |loop_cur[LoopLc1][31:1] ? loop_cur[LoopLc1] - 32'd1 : '0;
-    end
-  end
-
   // redirect from W
   assign redirect_o = w_kill || irq_kill;
   assign redirect_pc_o = w_park ? w_i.pc : (w_irq && !irq_take) ? pc_q[w_tid] : entry_pc;
@@ -248,7 +227,7 @@ module eel_flow_commit
         end
         for (int l = 0; l < NumLoopRegs; l++) begin
           if (w_i.loop_wr[l]) begin
-            loop_d[t][l] = loop_new[l];
+            loop_d[t][l] = w_i.loop_val[l];
           end
         end
         if (w_i.rte) begin
@@ -357,7 +336,7 @@ module eel_flow_commit
       .vector_pc_i(entry_pc),
       .cause_i(entry_cause),
       .loop_wr_i(w_i.loop_wr),
-      .loop_val_i(loop_new),
+      .loop_val_i(w_i.loop_val),
       .cr_en_i(trace_cr_en),
       .cr_num_i(trace_cr_num),
       .cr_val_i(trace_cr_val),

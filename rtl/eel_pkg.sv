@@ -613,13 +613,10 @@ package eel_pkg;
     logic [31:0] next;
     logic        next_match;
     logic [NumLoopRegs-1:0] loop_wr;
-    logic [1:0]  loop_dec;
     loop_regs_t  loop_after;
   } flow_outcome_t;
 
-  // flow state of a packet carried from E1 to W; a loop count written by a
-  // loop end (loop_dec) is decremented again in W from the committed count,
-  // and loop_sa carries the value of a control register write
+  // flow state of a packet carried from E1 to W
   typedef struct packed {
     logic                   doomed;
     logic                   mwr;
@@ -629,9 +626,7 @@ package eel_pkg;
     logic [31:0]            pc;
     logic [31:0]            next_pc;
     logic [NumLoopRegs-1:0] loop_wr;
-    logic [1:0]             loop_dec;
-    logic [31:0]            loop_sa;
-    logic [31:0]            loop_lc;
+    loop_regs_t             loop_val;
     logic                   fault;
     logic                   trap;
     logic [15:0]            cause;
