@@ -107,7 +107,8 @@ ISS. A survivor can later be moved to a directed top-level case.
      - ``make -C dv/unit/xu run``
    * - ``eel_agu``, ``eel_du``
      - ``make -C dv/unit/du run``
-   * - ``eel_flow``, ``eel_flow_cond``, ``eel_flow_trace``
+   * - ``eel_flow``, ``eel_flow_cond``, ``eel_flow_branch``,
+       ``eel_flow_commit``, ``eel_flow_trace``
      - ``make -C dv/unit/flow run``
    * - ``eel_ctl``
      - ``make -C dv/unit/ctl run``

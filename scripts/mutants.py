@@ -44,6 +44,8 @@ UNIT_OF = {
     "eel_du.sv": "du",
     "eel_flow.sv": "flow",
     "eel_flow_cond.sv": "flow",
+    "eel_flow_branch.sv": "flow",
+    "eel_flow_commit.sv": "flow",
     "eel_flow_trace.sv": "flow",
     "eel_ctl.sv": "ctl",
 }
