@@ -238,7 +238,7 @@ module eel_flow_commit
             CR_ELR:    elr_d[t] = w_cr_val;
             CR_SSR:    ssr_d[t] = w_cr_val;
             CR_CAUSE:  cause_d[t] = w_cr_val;
-            CR_EVB:    evb_d[t] = w_cr_val;
+            CR_EVB:    evb_d[t] = {w_cr_val[31:7], 7'd0};
             CR_STATUS: ie_d[t] = w_cr_val[0];
             default:   ;
           endcase
