@@ -179,16 +179,80 @@ register ids 0 to 35, the four predicates, USR and HIST. A pair operand reads
 ids n (bits 31:0) and n+1 (bits 63:32). The bypass works per 32-bit register,
 so a single read of an odd register takes the high half of a pair write. The
 youngest write with its enable set wins, over the E2 lanes, the E3 copies and
-the W copies and late lanes of the same thread, in that order, then the
-register array.
+the W lanes of the same thread, in that order, then the register array. The
+thread is selected before the register, so every read port picks from the 36
+registers of the R-stage thread.
 
 A lane's ``en`` already includes the instruction's condition. A lane is used
 only while its stage is valid in ``pipe_o``. In W the packet writes every lane
-with ``en`` set when ``wdec_o.commit`` is set, and nothing otherwise.
+with ``en`` set when ``wdec_o.commit`` is set, and nothing otherwise. The write
+enables take the decision of the same cycle, because the response codes
+arrive late in W, and no other output of the register file depends on it.
 
 Each slot has a register lane (``lane_e2`` for distance-2 results or the late
 lane in W) and D0 and D1 also have a base-update lane. A flow instruction
-places its result on the lane of its slot through ``flow_res_o``.
+places its result on the lane of its slot through ``flow_res_o``. A slot
+never writes both its E2 lane and its late lane, so in W the two form one
+lane, which is the W copy of the E2 lane when its ``en`` is set and the late
+lane otherwise. The select comes from a register, so load data passes one
+and-or before the bypass.
+
+Read ports
+~~~~~~~~~~
+
+There are 22 bypassed 32-bit read ports. Pairs are read only by the XU
+operands and by store data, so the a and b operands of D0 and D1 have no
+high-half port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Count
+     - Ids it can name
+   * - a, low half, every slot
+     - 4
+     - 0 to 35 (tfrrc of M0 to CS1 reads through a)
+   * - b, low half, D0 and D1
+     - 2
+     - 0 to 35 (M0 and M1 in the M register modes)
+   * - b and c of X0 and X1, c of D0 and D1, low half
+     - 6
+     - 0 to 31
+   * - High half of a, b and c of X0 and X1, and of c of D0 and D1
+     - 8
+     - Odd ids from 1 to 31
+   * - CS0 or CS1 for D0 and D1 (``cs_o``)
+     - 2
+     - 34 or 35
+
+Every stage is needed as a source, because a result of distance 2 can be the
+youngest write for a reader issued 2, 3 or 4 cycles later, and the W lanes are
+the only source in interleaved mode. What a port can never receive is left
+out of its logic, and each rule below is checked by an assertion:
+
+* Only flow results write M0 to CS1 (tfrcr, as single registers), and they
+  travel on the slot lanes. Base updates, XU results and load data name R0 to
+  R31 only.
+* A port that can only name R0 to R31 selects from 32 registers, and a
+  high-half port only from the 16 odd ones.
+* The base-update lanes never carry a pair, so no port compares their high
+  halves.
+* The CS ports compare only the low halves of the slot lanes and select
+  between the two CS registers of the thread.
+
+The bypass is built in ``eel_bypass``, whose parameters fix the id bits that a
+port never varies. The hierarchy is kept in synthesis, so a constant on the
+port's id input would not be propagated into it.
+
+A park or exception in W removes the thread's packets in R to W one cycle
+later, when ``wdec_q`` reaches ``eel_sched``. In the decision cycle a packet of
+that thread in R still reads through the bypass, including the writes of the
+packet that is not committed, and is removed in the next cycle before it can
+use them.
+
+The commit trace ``rf_trace_o`` is generated only when the parameter ``TRACE``
+is set, and is driven to zero otherwise.
 
 Flow, commit and exceptions
 ---------------------------

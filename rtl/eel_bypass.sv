@@ -5,7 +5,11 @@ module eel_bypass
 #(
   parameter int unsigned NUM_GPRS  = 32,
   parameter int unsigned NUM_LANES = 6,
-  parameter int unsigned NUM_LATE  = 4
+  // lanes that can carry a pair come first
+  parameter int unsigned NUM_PAIRS = NUM_LANES,
+  // id bits that the port can only ever see at one value
+  parameter reg_id_t     FIXED_MASK = '0,
+  parameter reg_id_t     FIXED_BITS = '0
 ) (
   input  logic                       clk_i,
   input  logic                       rst_ni,
@@ -17,7 +21,6 @@ module eel_bypass
   input  lane_t [NUM_LANES-1:0]      e3_i,
   input  logic                       w_ok_i,
   input  lane_t [NUM_LANES-1:0]      w_i,
-  input  lane_t [NUM_LATE-1:0]       late_i,
   output logic [31:0]                value_o
 );
 
@@ -31,29 +34,28 @@ module eel_bypass
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  reg_id_t              id;
   logic                 exists;
   logic [NUM_LANES-1:0] e2_low, e2_high;
   logic [NUM_LANES-1:0] e3_low, e3_high;
   logic [NUM_LANES-1:0] w_low, w_high;
-  logic [NUM_LATE-1:0]  late_low, late_high;
   logic [31:0]          e2_data, e3_data, w_data, array_data;
   logic                 e2_sel, e3_sel, w_sel, array_sel;
 
-  assign exists = (int'(id_i) < NUM_GPRS) || (id_i >= IdM0 && id_i <= IdCs1);
+  // The fixed bits are forced here because the hierarchy is kept in synthesis and a
+  // constant on id_i would not reach the compares and the array select.
+  assign id = (id_i & ~FIXED_MASK) | (FIXED_BITS & FIXED_MASK);
+  assign exists = (int'(id) < NUM_GPRS) || (id >= IdM0 && id <= IdCs1);
 
   // lane matches
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      e2_low[l]  = hit_low(e2_i[l], id_i);
-      e2_high[l] = hit_high(e2_i[l], id_i);
-      e3_low[l]  = hit_low(e3_i[l], id_i);
-      e3_high[l] = hit_high(e3_i[l], id_i);
-      w_low[l]   = hit_low(w_i[l], id_i);
-      w_high[l]  = hit_high(w_i[l], id_i);
-    end
-    for (int l = 0; l < NUM_LATE; l++) begin
-      late_low[l]  = hit_low(late_i[l], id_i);
-      late_high[l] = hit_high(late_i[l], id_i);
+      e2_low[l]  = hit_low(e2_i[l], id);
+      e2_high[l] = (l < int'(NUM_PAIRS)) && hit_high(e2_i[l], id);
+      e3_low[l]  = hit_low(e3_i[l], id);
+      e3_high[l] = (l < int'(NUM_PAIRS)) && hit_high(e3_i[l], id);
+      w_low[l]   = hit_low(w_i[l], id);
+      w_high[l]  = (l < int'(NUM_PAIRS)) && hit_high(w_i[l], id);
     end
   end
 
@@ -67,20 +69,16 @@ module eel_bypass
       e3_data |= ({32{e3_low[l]}} & e3_i[l].data[31:0]) | ({32{e3_high[l]}} & e3_i[l].data[63:32]);
       w_data  |= ({32{w_low[l]}} & w_i[l].data[31:0]) | ({32{w_high[l]}} & w_i[l].data[63:32]);
     end
-    for (int l = 0; l < NUM_LATE; l++) begin
-      w_data |= ({32{late_low[l]}} & late_i[l].data[31:0])
-              | ({32{late_high[l]}} & late_i[l].data[63:32]);
-    end
   end
 
-  assign array_data = array_i[id_i];
+  assign array_data = array_i[id];
 
   // youngest stage wins
   // the selects depend on ids and enables only, so late load data passes just the and-or of
   // its stage and the final and-or below
   assign e2_sel = exists && e2_ok_i && |{e2_low, e2_high};
   assign e3_sel = exists && !e2_sel && e3_ok_i && |{e3_low, e3_high};
-  assign w_sel = exists && !e2_sel && !e3_sel && w_ok_i && |{w_low, w_high, late_low, late_high};
+  assign w_sel = exists && !e2_sel && !e3_sel && w_ok_i && |{w_low, w_high};
   assign array_sel = exists && !e2_sel && !e3_sel && !w_sel;
 
   assign value_o = ({32{e2_sel}} & e2_data)
@@ -90,6 +88,6 @@ module eel_bypass
 
   `EEL_ASSERT(EOneHitE2, !e2_ok_i || $onehot0({e2_low, e2_high}))
   `EEL_ASSERT(EOneHitE3, !e3_ok_i || $onehot0({e3_low, e3_high}))
-  `EEL_ASSERT(EOneHitW, !w_ok_i || $onehot0({w_low, w_high, late_low, late_high}))
+  `EEL_ASSERT(EOneHitW, !w_ok_i || $onehot0({w_low, w_high}))
 
 endmodule

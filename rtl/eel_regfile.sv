@@ -4,7 +4,8 @@ module eel_regfile
   import eel_pkg::*;
 #(
   parameter int unsigned NUM_THREADS = 4,
-  parameter int unsigned NUM_GPRS    = 32
+  parameter int unsigned NUM_GPRS    = 32,
+  parameter bit          TRACE       = 1'b0
 ) (
   input  logic                            clk_i,
   input  logic                            rst_ni,
@@ -131,6 +132,18 @@ module eel_regfile
   assign late_w[SlotD0] = ld_w_i[0];
   assign late_w[SlotD1] = ld_w_i[1];
 
+  // A slot writes either its early or its late lane, so the two are merged into one
+  // W lane per slot ahead of the write data and the bypass. The select is a flop, which
+  // keeps the load data path to a single and-or here.
+  lane_t [NumLanes-1:0] w_lane;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_w_lane
+    assign w_lane[s] = w_set_q.lane[s].en ? w_set_q.lane[s] : late_w[s];
+  end
+  for (genvar p = 0; p < NumPorts; p++) begin : g_w_base
+    assign w_lane[NumSlots+p] = w_set_q.lane[NumSlots+p];
+  end
+
   // W predicate, USR and HIST writes
   logic [NumPreds-1:0]      w_pred_en;
   logic [NumPreds-1:0][7:0] w_pred;
@@ -161,7 +174,8 @@ module eel_regfile
   end
 
   // W register writes by id
-  // ids without a register at reduced size are decoded and dropped
+  // M0 to CS1 are written only by flow results, which travel on the early slot lanes, and
+  // only the high half of a pair can write an odd id beside the low lanes
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumRegIds-1:0]       w_hit;
   logic [NumRegIds-1:0][31:0] w_data;
@@ -171,24 +185,24 @@ module eel_regfile
     for (int i = 0; i < NumRegIds; i++) begin
       w_hit[i]  = 1'b0;
       w_data[i] = '0;
-      for (int l = 0; l < NumLanes; l++) begin
-        if (w_set_q.lane[l].en && w_set_q.lane[l].id == RegIdW'(i)) begin
-          w_hit[i] = 1'b1;
-          w_data[i] |= w_set_q.lane[l].data[31:0];
+      if (i < int'(IdM0)) begin
+        for (int l = 0; l < NumLanes; l++) begin
+          if (w_lane[l].en && w_lane[l].id == RegIdW'(i)) begin
+            w_hit[i] = 1'b1;
+            w_data[i] |= w_lane[l].data[31:0];
+          end
+          if (l < NumSlots && i % 2 == 1 && w_lane[l].en && w_lane[l].pair
+              && high_id(w_lane[l].id) == RegIdW'(i)) begin
+            w_hit[i] = 1'b1;
+            w_data[i] |= w_lane[l].data[63:32];
+          end
         end
-        if (w_set_q.lane[l].en && w_set_q.lane[l].pair && high_id(w_set_q.lane[l].id) == RegIdW'(i)) begin
-          w_hit[i] = 1'b1;
-          w_data[i] |= w_set_q.lane[l].data[63:32];
-        end
-      end
-      for (int s = 0; s < NumSlots; s++) begin
-        if (late_w[s].en && late_w[s].id == RegIdW'(i)) begin
-          w_hit[i] = 1'b1;
-          w_data[i] |= late_w[s].data[31:0];
-        end
-        if (late_w[s].en && late_w[s].pair && high_id(late_w[s].id) == RegIdW'(i)) begin
-          w_hit[i] = 1'b1;
-          w_data[i] |= late_w[s].data[63:32];
+      end else begin
+        for (int s = 0; s < NumSlots; s++) begin
+          if (w_set_q.lane[s].en && w_set_q.lane[s].id == RegIdW'(i)) begin
+            w_hit[i] = 1'b1;
+            w_data[i] |= w_set_q.lane[s].data[31:0];
+          end
         end
       end
     end
@@ -251,6 +265,19 @@ module eel_regfile
   end
 
   // operand reads
+  // M0 to CS1 are named only by the a operand (tfrrc in any slot) and by the D-slot b
+  // operand (M register modes). Every other port reads R0 to R31, and a high-half port
+  // reads odd ids only.
+  function automatic reg_id_t port_mask(int unsigned s, int unsigned o, int unsigned h);
+    logic wide;
+    wide = h == 0 && (o == 0 || (s >= SlotD0 && o == 1));
+    return {!wide, {(RegIdW - 2) {1'b0}}, h == 1};
+  endfunction
+
+  function automatic reg_id_t port_bits(int unsigned h);
+    return {{(RegIdW - 1) {1'b0}}, h == 1};
+  endfunction
+
   logic [NumRegIds-1:0][31:0] thread_gpr;
   reg_ref_t [NumSlots-1:0][NumOpnds-1:0] src;
   logic [NumSlots-1:0][NumOpnds-1:0][NumHalves-1:0][31:0] src_value;
@@ -270,9 +297,11 @@ module eel_regfile
           assign src_value[s][o][h] = '0;
         end else begin : g_port
           eel_bypass #(
-            .NUM_GPRS (NUM_GPRS),
-            .NUM_LANES(NumLanes),
-            .NUM_LATE (NumSlots)
+            .NUM_GPRS  (NUM_GPRS),
+            .NUM_LANES (NumLanes),
+            .NUM_PAIRS (NumSlots),
+            .FIXED_MASK(port_mask(s, o, h)),
+            .FIXED_BITS(port_bits(h))
           ) u_bypass (
             .clk_i  (clk_i),
             .rst_ni (rst_ni),
@@ -283,8 +312,7 @@ module eel_regfile
             .e3_ok_i(e3_ok),
             .e3_i   (e3_set_q.lane),
             .w_ok_i (w_ok),
-            .w_i    (w_set_q.lane),
-            .late_i (late_w),
+            .w_i    (w_lane),
             .value_o(src_value[s][o][h])
           );
         end
@@ -292,25 +320,27 @@ module eel_regfile
     end
   end
 
+  // CS0 and CS1 come only from flow results on the early slot lanes, never from a pair
   logic [NumPorts-1:0][31:0] cs_value;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_cs
     eel_bypass #(
-      .NUM_GPRS (NUM_GPRS),
-      .NUM_LANES(NumLanes),
-      .NUM_LATE (NumSlots)
+      .NUM_GPRS  (NUM_GPRS),
+      .NUM_LANES (NumSlots),
+      .NUM_PAIRS (0),
+      .FIXED_MASK(~RegIdW'(1)),
+      .FIXED_BITS(IdCs0)
     ) u_bypass (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .id_i   (r_pkt_i.uop[SlotD0+p].mem.msel ? IdCs1 : IdCs0),
       .array_i(thread_gpr),
       .e2_ok_i(e2_ok),
-      .e2_i   (e2_set.lane),
+      .e2_i   (e2_set.lane[NumSlots-1:0]),
       .e3_ok_i(e3_ok),
-      .e3_i   (e3_set_q.lane),
+      .e3_i   (e3_set_q.lane[NumSlots-1:0]),
       .w_ok_i (w_ok),
-      .w_i    (w_set_q.lane),
-      .late_i (late_w),
+      .w_i    (w_set_q.lane[NumSlots-1:0]),
       .value_o(cs_value[p])
     );
   end
@@ -375,31 +405,33 @@ module eel_regfile
   end
 
   // trace of the W packet
-  always_comb begin
-    lane_t lane;
-
-    rf_trace_o = '0;
-    for (int s = 0; s < NumSlots; s++) begin
-      lane = w_set_q.lane[s].en ? w_set_q.lane[s] : late_w[s];
-      rf_trace_o.gpr[2*s].en     = w_valid && lane.en && gpr_exists(lane.id);
-      rf_trace_o.gpr[2*s].id     = lane.id;
-      rf_trace_o.gpr[2*s].data   = lane.data[31:0];
-      rf_trace_o.gpr[2*s+1].en   = w_valid && lane.en && lane.pair && gpr_exists(high_id(lane.id));
-      rf_trace_o.gpr[2*s+1].id   = high_id(lane.id);
-      rf_trace_o.gpr[2*s+1].data = lane.data[63:32];
+  if (TRACE) begin : g_trace
+    always_comb begin
+      rf_trace_o = '0;
+      for (int s = 0; s < NumSlots; s++) begin
+        rf_trace_o.gpr[2*s].en     = w_valid && w_lane[s].en && gpr_exists(w_lane[s].id);
+        rf_trace_o.gpr[2*s].id     = w_lane[s].id;
+        rf_trace_o.gpr[2*s].data   = w_lane[s].data[31:0];
+        rf_trace_o.gpr[2*s+1].en   = w_valid && w_lane[s].en && w_lane[s].pair
+                                   && gpr_exists(high_id(w_lane[s].id));
+        rf_trace_o.gpr[2*s+1].id   = high_id(w_lane[s].id);
+        rf_trace_o.gpr[2*s+1].data = w_lane[s].data[63:32];
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        rf_trace_o.gpr[2*NumSlots+p].en   = w_valid && w_lane[NumSlots+p].en
+                                          && gpr_exists(w_lane[NumSlots+p].id);
+        rf_trace_o.gpr[2*NumSlots+p].id   = w_lane[NumSlots+p].id;
+        rf_trace_o.gpr[2*NumSlots+p].data = w_lane[NumSlots+p].data[31:0];
+      end
+      rf_trace_o.pred_en = w_valid ? w_pred_en : '0;
+      rf_trace_o.pred    = w_pred;
+      rf_trace_o.usr_en  = w_valid && w_usr_en;
+      rf_trace_o.usr     = {31'b0, w_ovf};
+      rf_trace_o.hist_en = w_valid && w_hist_en;
+      rf_trace_o.hist    = w_hist;
     end
-    for (int p = 0; p < NumPorts; p++) begin
-      lane = w_set_q.lane[NumSlots+p];
-      rf_trace_o.gpr[2*NumSlots+p].en   = w_valid && lane.en && gpr_exists(lane.id);
-      rf_trace_o.gpr[2*NumSlots+p].id   = lane.id;
-      rf_trace_o.gpr[2*NumSlots+p].data = lane.data[31:0];
-    end
-    rf_trace_o.pred_en = w_valid ? w_pred_en : '0;
-    rf_trace_o.pred    = w_pred;
-    rf_trace_o.usr_en  = w_valid && w_usr_en;
-    rf_trace_o.usr     = {31'b0, w_ovf};
-    rf_trace_o.hist_en = w_valid && w_hist_en;
-    rf_trace_o.hist    = w_hist;
+  end else begin : g_no_trace
+    assign rf_trace_o = '0;
   end
 
 `ifndef SYNTHESIS
@@ -476,6 +508,41 @@ module eel_regfile
                                                || src[SlotD0][1].en && src[SlotD0][1].pair)))
   `EEL_ASSERT(ENoPairD1, !(pipe_i[StR].valid && (src[SlotD1][0].en && src[SlotD1][0].pair
                                                || src[SlotD1][1].en && src[SlotD1][1].pair)))
+  // only flow results on the slot lanes name M0 to CS1, and never as a pair
+  logic spr_late_w, spr_base_e2, spr_pair_w, spr_narrow_read;
+
+  always_comb begin
+    spr_late_w = 1'b0;
+    spr_pair_w = 1'b0;
+    for (int l = 0; l < NumSlots; l++) begin
+      spr_late_w |= late_w[l].en && late_w[l].id >= IdM0;
+      spr_pair_w |= late_w[l].en && late_w[l].pair && late_w[l].id >= IdM0;
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      spr_pair_w |= w_set_q.lane[l].en && w_set_q.lane[l].pair && w_set_q.lane[l].id >= IdM0;
+    end
+    spr_late_w |= w_set_q.lane[NumSlots].en && w_set_q.lane[NumSlots].id >= IdM0;
+    spr_late_w |= w_set_q.lane[NumSlots+1].en && w_set_q.lane[NumSlots+1].id >= IdM0;
+    spr_base_e2 = (base_e2_i[0].en && base_e2_i[0].id >= IdM0)
+               || (base_e2_i[1].en && base_e2_i[1].id >= IdM0);
+
+    spr_narrow_read = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int o = 1; o < NumOpnds; o++) begin
+        if (!(s >= SlotD0 && o == 1)) begin
+          spr_narrow_read |= src[s][o].en && src[s][o].id >= IdM0;
+        end
+      end
+      for (int o = 0; o < NumOpnds; o++) begin
+        spr_narrow_read |= src[s][o].en && src[s][o].pair && high_id(src[s][o].id) >= IdM0;
+      end
+    end
+  end
+
+  `EEL_ASSERT(ESprLateLane, !(w_valid && spr_late_w))
+  `EEL_ASSERT(ESprBaseLane, !(pipe_i[StE2].valid && spr_base_e2))
+  `EEL_ASSERT(ESprPair, !(w_valid && spr_pair_w))
+  `EEL_ASSERT(ESprNarrowRead, !(pipe_i[StR].valid && spr_narrow_read))
   `EEL_ASSERT(EUsrClash, !(w_valid && w_set_q.usr_en && w_usr_set))
   `EEL_ASSERT(EHistClash, !w_valid || $onehot0({w_set_q.hist_en, xu_w_i[0].hist_en, xu_w_i[1].hist_en}))
   `EEL_ASSERT(ECommitValid, !wdec_i.valid || (w_valid && wdec_i.tid == pipe_i[StW].tid))
@@ -552,6 +619,7 @@ module eel_regfile
   `EEL_ASSERT_KNOWN(EKnownUsr, usr_o)
   `EEL_ASSERT_KNOWN(EKnownHist, hist_o)
   `EEL_ASSERT_KNOWN(EKnownTrace, rf_trace_o)
+  `EEL_ASSERT(ENoTrace, TRACE || rf_trace_o == '0)
 `endif
 
 endmodule

@@ -3,6 +3,7 @@ module tb_regfile;
 
   parameter int unsigned NUM_THREADS = 4;
   parameter int unsigned NUM_GPRS = 32;
+  parameter bit          TRACE = 1'b1;
 
   localparam int unsigned NumOpnds = 3;
 
@@ -74,7 +75,8 @@ module tb_regfile;
 
   eel_regfile #(
     .NUM_THREADS(NUM_THREADS),
-    .NUM_GPRS   (NUM_GPRS)
+    .NUM_GPRS   (NUM_GPRS),
+    .TRACE      (TRACE)
   ) dut (
     .clk_i     (clk),
     .rst_ni    (rst_n),
@@ -145,19 +147,23 @@ module tb_regfile;
   endfunction
 
   // register choice, biased so that packets collide often
+  // M0 to CS1 (ids 32 to 35) are written only by flow results on the early slot lanes and
+  // read only through the a operands and the D-slot b operands, never as a pair
   int hot_ids[] = '{0, 1, 2, 3, 4, 5, 20, 21, 30, 31, 32, 33, 34, 35};
 
-  function automatic int pick_id(bit pair);
+  function automatic int pick_id(bit pair, bit spr_ok);
     int id;
-    if ($urandom_range(0, 99) < 70) id = hot_ids[$urandom_range(0, hot_ids.size() - 1)];
-    else id = $urandom_range(0, NumRegIds - 1);
-    if (pair) id = id & ~1;
+    do begin
+      if ($urandom_range(0, 99) < 70) id = hot_ids[$urandom_range(0, hot_ids.size() - 1)];
+      else id = $urandom_range(0, NumRegIds - 1);
+      if (pair) id = id & ~1;
+    end while (id >= int'(IdM0) && (pair || !spr_ok));
     return id;
   endfunction
 
   // packet generation
   function automatic lane_t make_write(Packet p, ref bit used[NumRegIds], input bit is_long,
-                                       input bit allow_pair);
+                                       input bit allow_pair, input bit spr_ok);
     lane_t lane;
     int    id;
     bit    pair;
@@ -165,7 +171,7 @@ module tb_regfile;
     lane.en = 1'b0;
     pair = allow_pair && $urandom_range(0, 99) < 40;
     for (int attempt = 0; attempt < 8; attempt++) begin
-      id = pick_id(pair);
+      id = pick_id(pair, spr_ok);
       if (!used[id] && !(pair && used[id+1])) begin
         used[id] = 1'b1;
         if (pair) used[id+1] = 1'b1;
@@ -239,7 +245,7 @@ module tb_regfile;
     if (flow_slot >= 0) begin
       p.flow.valid = 1'b1;
       p.flow.slot = 2'(flow_slot);
-      if ($urandom_range(0, 99) < 70) p.flow.lane = make_write(p, used, 1'b0, 1'b0);
+      if ($urandom_range(0, 99) < 70) p.flow.lane = make_write(p, used, 1'b0, 1'b0, 1'b1);
       if ($urandom_range(0, 99) < 15) begin
         p.flow.pall_en = $urandom_range(0, 99) < 80;
         for (int k = 0; k < NumPreds; k++) begin
@@ -256,17 +262,17 @@ module tb_regfile;
       if (s != flow_slot) begin
         case ($urandom_range(0, 2))
           0: ;
-          1: p.lane_e2[s] = make_write(p, used, 1'b0, 1'b1);
+          1: p.lane_e2[s] = make_write(p, used, 1'b0, 1'b1, 1'b1);
           default: begin
-            if (s < 2) p.xu_w[s].lane = make_write(p, used, 1'b1, 1'b1);
-            else p.ld_w[s-2] = make_write(p, used, 1'b1, 1'b1);
+            if (s < 2) p.xu_w[s].lane = make_write(p, used, 1'b1, 1'b1, 1'b0);
+            else p.ld_w[s-2] = make_write(p, used, 1'b1, 1'b1, 1'b0);
           end
         endcase
       end
       if ($urandom_range(0, 99) < 25) p.pred_e2[s] = make_pred(p, pused, 1'b0);
     end
     for (int q = 0; q < NumPorts; q++) begin
-      if ($urandom_range(0, 99) < 30) p.base_e2[q] = make_write(p, used, 1'b0, 1'b0);
+      if ($urandom_range(0, 99) < 30) p.base_e2[q] = make_write(p, used, 1'b0, 1'b0, 1'b0);
     end
     for (int x = 0; x < 2; x++) begin
       if ($urandom_range(0, 99) < 20) p.xu_w[x].pred = make_pred(p, pused, 1'b1);
@@ -332,7 +338,7 @@ module tb_regfile;
     return 1'b0;
   endfunction
 
-  function automatic int pick_read(int tid, bit pair);
+  function automatic int pick_read(int tid, bit pair, bit spr_ok);
     int id;
     for (int attempt = 0; attempt < 6; attempt++) begin
       id = -1;
@@ -342,9 +348,10 @@ module tb_regfile;
         if (stage[st] != null && stage[st].tid == tid && stage[st].gpr_wr.size() > 0) begin
           id = int'(stage[st].gpr_wr[$urandom_range(0, stage[st].gpr_wr.size() - 1)].id);
           if (pair) id = id & ~1;
+          if (id >= int'(IdM0) && (pair || !spr_ok)) id = -1;
         end
       end
-      if (id < 0) id = pick_id(pair);
+      if (id < 0) id = pick_id(pair, spr_ok);
       if (!gpr_hazard(tid, id) && !(pair && gpr_hazard(tid, id + 1))) return id;
     end
     return -1;
@@ -358,8 +365,10 @@ module tb_regfile;
       for (int o = 0; o < NumOpnds; o++) begin
         int  id;
         bit  pair;
+        bit  spr_ok;
         pair = (s < SlotD0 || o == 2) && $urandom_range(0, 99) < 35;
-        id = ($urandom_range(0, 99) < 85) ? pick_read(tid, pair) : -1;
+        spr_ok = o == 0 || (s >= SlotD0 && o == 1);
+        id = ($urandom_range(0, 99) < 85) ? pick_read(tid, pair, spr_ok) : -1;
         p.src[s][o].en = id >= 0;
         p.src[s][o].pair = (id >= 0) ? pair : 1'($urandom);
         p.src[s][o].id = (id >= 0) ? RegIdW'(id) : RegIdW'($urandom_range(0, 63));
@@ -408,6 +417,7 @@ module tb_regfile;
       hit("gpr_missing");
       return '0;
     end
+    if (id >= int'(IdM0) && from >= 0) hit($sformatf("spr_from_stage%0d", from));
     case (from)
       StE2: hit("gpr_from_e2");
       StE3: hit("gpr_from_e3");
@@ -655,6 +665,8 @@ module tb_regfile;
   int unsigned seed;
   int unsigned issue_pct;
   bit          commit;
+  int          kill_tid;
+  int          quiet_tid;
 
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 100000;
@@ -662,6 +674,7 @@ module tb_regfile;
     void'($urandom(seed));
     errors = 0;
     last_tid = 0;
+    quiet_tid = -1;
     foreach (stage[st]) stage[st] = null;
     for (int t = 0; t < NUM_THREADS; t++) begin
       foreach (arch_gpr[t][i]) arch_gpr[t][i] = '0;
@@ -685,18 +698,22 @@ module tb_regfile;
 
       check_state();
       if (stage[StE1] != null) check_e1(stage[StE1]);
-      check_trace(stage[StW]);
+      if (TRACE) check_trace(stage[StW]);
+      else if (rf_trace !== '0) fail("trace driven without TRACE");
       if (stage[StR] != null) expect_reads(stage[StR]);
 
       @(posedge clk);
 
       // outcome of the W packet and removals
+      // a park or exception removes the thread's packets from every stage one cycle
+      // later, when the registered decision reaches the scheduler
+      kill_tid = -1;
       if (stage[StW] != null) begin
         if (commit) begin
           commit_packet(stage[StW]);
           hit("commit");
         end else begin
-          remove_younger(stage[StW].tid, StE3);
+          kill_tid = stage[StW].tid;
           hit("no_commit");
         end
       end
@@ -710,9 +727,13 @@ module tb_regfile;
       if ($urandom_range(0, 99) < issue_pct) begin
         int tid;
         tid = ($urandom_range(0, 99) < 60) ? last_tid : $urandom_range(0, NUM_THREADS - 1);
-        stage[StR] = new_packet(tid);
-        last_tid = tid;
+        if (tid != quiet_tid) begin
+          stage[StR] = new_packet(tid);
+          last_tid = tid;
+        end
       end
+      quiet_tid = kill_tid;
+      if (kill_tid >= 0) remove_younger(kill_tid, StW);
 
       @(negedge clk);
     end
@@ -726,7 +747,8 @@ module tb_regfile;
                "pair_read_low_from_single", "pair_read_from_pair", "cond_off_to_array",
                "cond_off_to_older", "pred_from_stage2", "pred_from_stage3", "pred_from_stage4",
                "pred_from_w_late", "pred_from_pall", "pred_from_array", "usr_from_w", "usr_set",
-               "hist_from_w", "commit", "no_commit", "removed"};
+               "hist_from_w", "commit", "no_commit", "removed", "spr_from_stage2",
+               "spr_from_stage3", "spr_from_stage4"};
       if (NUM_GPRS < 32) need.push_back("gpr_missing");
       foreach (need[i]) begin
         if (!cov.exists(need[i])) fail($sformatf("coverage bin %s never hit", need[i]));
