@@ -126,6 +126,11 @@ Each assumption is a guarantee of another unit or of the decoder.
      - A W packet writes each register, predicate and HIST at most once, never
        both sets and writes USR, names no odd pair, and a flow result never
        shares a slot with an enabled slot lane. Base lanes are never pairs.
+       No slot enables both its early lane and its late lane. Base, XU and
+       load lanes name R0 to R31 only, and no lane writes M0 to CS1 as a pair.
+   * - register file
+     - In the cycle after a park or exception of a thread (``wdec_q``), no
+       stage of ``pipe_i`` holds a packet of that thread.
 
 Results
 -------

@@ -23,6 +23,7 @@ module eel_regfile_fv
   // writes of a packet leaving E2
   typedef struct packed {
     lane_t [EarlyLanes-1:0]   lane;
+    logic [1:0]               flow_slot;
     pres_t [EarlyPreds-1:0]   pred;
     logic                     pall_en;
     logic [NumPreds-1:0][7:0] pall;
@@ -61,7 +62,8 @@ module eel_regfile_fv
 
   eel_regfile #(
     .NUM_THREADS(NumThreads),
-    .NUM_GPRS   (NumGprs)
+    .NUM_GPRS   (NumGprs),
+    .TRACE      (1'b0)
   ) u_dut (
     .clk_i     (clk_i),
     .rst_ni    (rst_n),
@@ -82,11 +84,14 @@ module eel_regfile_fv
     .rf_trace_o(rf_trace)
   );
 
-  // stage occupancy moves as eel_sched moves it
+  // stage occupancy moves as eel_sched moves it, and a park or exception removes every
+  // packet of its thread in the next cycle, when the registered decision reaches eel_sched
   pipe_t pipe_q;
+  wdec_t wdec_q;
 
   always_ff @(posedge clk_i) begin
     pipe_q <= pipe_i;
+    wdec_q <= rst_n ? wdec_i : '0;
   end
 
   always_comb begin
@@ -98,6 +103,10 @@ module eel_regfile_fv
     end else begin
       for (int s = StE1; s < NumStages; s++) begin
         assume (!pipe_i[s].valid || (pipe_q[s-1].valid && pipe_q[s-1].tid == pipe_i[s].tid));
+      end
+      for (int s = StR; s < NumStages; s++) begin
+        assume (!(wdec_q.valid && (wdec_q.park || wdec_q.exc) && pipe_i[s].valid
+                  && pipe_i[s].tid == wdec_q.tid));
       end
     end
   end
@@ -113,6 +122,7 @@ module eel_regfile_fv
     end
     early.lane[NumSlots] = flow_res_i.lane;
     early.lane[NumSlots].en = flow_res_i.valid && flow_res_i.lane.en;
+    early.flow_slot = flow_res_i.slot;
     early.pred[NumSlots] = flow_res_i.pred;
     early.pred[NumSlots].en = flow_res_i.valid && flow_res_i.pred.en;
     for (int p = 0; p < NumPorts; p++) begin
@@ -127,12 +137,19 @@ module eel_regfile_fv
   end
 
   // decoder and flow guarantees on a packet in E2
+  // M0 to CS1 are written only by flow results, never as a pair
   always_comb begin
     if (pipe_i[StE2].valid) begin
       assume (!(flow_res_i.valid && flow_res_i.lane.en && lane_e2_i[flow_res_i.slot].en));
       for (int p = 0; p < NumPorts; p++) begin
         assume (!(base_e2_i[p].en && base_e2_i[p].pair));
+        assume (!(base_e2_i[p].en && base_e2_i[p].id >= IdM0));
       end
+      for (int s = 0; s < NumSlots; s++) begin
+        assume (!(lane_e2_i[s].en && lane_e2_i[s].pair && lane_e2_i[s].id >= IdM0));
+      end
+      assume (!(flow_res_i.valid && flow_res_i.lane.en && flow_res_i.lane.pair
+                && flow_res_i.lane.id >= IdM0));
     end
   end
 
@@ -189,6 +206,14 @@ module eel_regfile_fv
       end
       for (int l = 0; l < AllLanes; l++) begin
         assume (!(lanes[l].en && lanes[l].pair && lanes[l].id[0]));
+      end
+      for (int l = EarlyLanes; l < AllLanes; l++) begin
+        assume (!(lanes[l].en && lanes[l].id >= IdM0));
+      end
+      // a slot writes its early lane or its late lane, not both
+      for (int s = 0; s < LateLanes; s++) begin
+        assume (!(lanes[EarlyLanes+s].en && lanes[s].en));
+        assume (!(lanes[EarlyLanes+s].en && lanes[NumSlots].en && w_q.flow_slot == 2'(s)));
       end
       for (int k = 0; k < NumPreds; k++) begin
         assume (pred_writers[k] <= 4'd1);
