@@ -3,7 +3,8 @@
 module eel_du
   import eel_pkg::*;
 #(
-  parameter int unsigned PORT = 0
+  parameter int unsigned PORT  = 0,
+  parameter bit          TRACE = 1'b0
 ) (
   input  logic                     clk_i,
   input  logic                     rst_ni,
@@ -357,10 +358,14 @@ module eel_du
   assign stat_w_o.active = load_w | store_w | lock_w;
   assign stat_w_o.code = code_w;
 
-  assign st_w_o.en = (store_w & (code_w == RSP_OK)) | unlock_w;
-  assign st_w_o.addr = access_w_q.addr;
-  assign st_w_o.size = access_w_q.size;
-  assign st_w_o.data = access_w_q.data;
+  if (TRACE) begin : g_trace
+    assign st_w_o.en = (store_w & (code_w == RSP_OK)) | unlock_w;
+    assign st_w_o.addr = access_w_q.addr;
+    assign st_w_o.size = access_w_q.size;
+    assign st_w_o.data = access_w_q.data;
+  end else begin : g_no_trace
+    assign st_w_o = '0;
+  end
 
   // lock-read capture
   logic [31:0] locked_mask_w;
@@ -448,6 +453,7 @@ module eel_du
   end
 
   `EEL_ASSERT(PortInRange, PORT < NumPorts)
+  `EEL_ASSERT(ReqOnlyValid, dmem_req_o.valid |-> pipe_i[StE2].valid)
   `EEL_ASSERT(NoReqInReset, !rst_ni |-> !dmem_req_o.valid, clk_i, 1'b1)
   `EEL_ASSERT_KNOWN(ReqValidKnown, dmem_req_o.valid)
   `EEL_ASSERT_KNOWN(LoadEnKnown, ld_w_o.en)

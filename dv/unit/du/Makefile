@@ -12,15 +12,17 @@ all: lint run
 
 lint:
 	$(VERILATOR) --lint-only -Wall $(ROOT)/rtl/eel_lint.vlt -I$(ROOT)/rtl $(RTL) --top-module eel_du
+	$(VERILATOR) --lint-only -Wall $(ROOT)/rtl/eel_lint.vlt -I$(ROOT)/rtl $(RTL) --top-module eel_du -GTRACE=1
 
-$(BUILD)/Vtb_du: tb_du.sv $(RTL)
-	mkdir -p $(BUILD)
+$(BUILD)/trace/Vtb_du $(BUILD)/notrace/Vtb_du: $(BUILD)/%/Vtb_du: tb_du.sv $(RTL)
+	mkdir -p $(BUILD)/$*
 	$(VERILATOR) --binary --timing --assert --timescale 1ns/1ps -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	  -I$(ROOT)/rtl $(ROOT)/rtl/eel_lint.vlt $(RTL) tb_du.sv --top-module tb_du \
-	  --Mdir $(BUILD)/obj -o $(BUILD)/Vtb_du
+	  -GTRACE=$(if $(filter notrace,$*),0,1) --Mdir $(BUILD)/$*/obj -o $(BUILD)/$*/Vtb_du
 
-run: $(BUILD)/Vtb_du
-	$(BUILD)/Vtb_du +seed=$(SEED) +cycles=$(CYCLES)
+run: $(BUILD)/trace/Vtb_du $(BUILD)/notrace/Vtb_du
+	$(BUILD)/trace/Vtb_du +seed=$(SEED) +cycles=$(CYCLES)
+	$(BUILD)/notrace/Vtb_du +seed=$(SEED) +cycles=$(CYCLES)
 
 clean:
 	rm -rf $(BUILD)

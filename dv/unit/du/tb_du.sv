@@ -1,6 +1,8 @@
 module tb_du;
   import eel_pkg::*;
 
+  parameter bit TRACE = 1'b1;
+
   logic                     clk_i = 1'b0;
   logic                     rst_ni = 1'b0;
   uop_t                     r_uop_i;
@@ -27,7 +29,8 @@ module tb_du;
   always #5 clk_i = ~clk_i;
 
   eel_du #(
-    .PORT(0)
+    .PORT(0),
+    .TRACE(TRACE)
   ) dut (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -421,6 +424,8 @@ module tb_du;
   dmem_rsp_t   rsp_pipe[2];
   bit          spent;
   tid_t        spent_tid;
+  bit          kill;
+  tid_t        kill_tid;
   int          cycle;
 
   int cover_circ_up;
@@ -441,6 +446,7 @@ module tb_du;
   int cover_lock_ok;
   int cover_unlock[4];
   int cover_write_removed;
+  int cover_keep_behind;
 
   task automatic drive_inputs();
     packet_t e1;
@@ -609,23 +615,27 @@ module tb_du;
       `CHECK(stat_w_o.code == (p.replay ? RSP_OK : p.code), "stat_w_o.code")
     end
     if (is_access(p) && p.uop.mem.memop && (p.code == RSP_OK)) cover_lock_ok++;
-    expect_bit = p.valid && p.mwr && p.locked;
-    if (expect_bit) begin
-      `CHECK(st_w_o.en && st_w_o.addr == p.lock_addr && st_w_o.size == p.uop.mem.size,
-             "st_w_o of the write-unlock")
-      `CHECK(st_w_o.data == ref_truncate(p.uop.mem.size,
-                                         64'(ref_memop(p.uop.mem.mop, p.old, p.operand))),
-             "st_w_o.data of the write-unlock")
+    if (!TRACE) begin
+      `CHECK(st_w_o == '0, "st_w_o without TRACE")
+    end else begin
+      expect_bit = p.valid && p.mwr && p.locked;
+      if (expect_bit) begin
+        `CHECK(st_w_o.en && st_w_o.addr == p.lock_addr && st_w_o.size == p.uop.mem.size,
+               "st_w_o of the write-unlock")
+        `CHECK(st_w_o.data == ref_truncate(p.uop.mem.size,
+                                           64'(ref_memop(p.uop.mem.mop, p.old, p.operand))),
+               "st_w_o.data of the write-unlock")
+      end
+      expect_bit = is_access(p) && p.uop.mem.store && (p.code == RSP_OK);
+      if (!(p.valid && p.mwr && p.locked)) begin
+        `CHECK(st_w_o.en == expect_bit, "st_w_o.en")
+      end
+      if (expect_bit) begin
+        `CHECK(st_w_o.addr == addr && st_w_o.size == p.uop.mem.size, "st_w_o.addr")
+        `CHECK(st_w_o.data == ref_truncate(p.uop.mem.size, p.c), "st_w_o.data")
+      end
     end
-    expect_bit = is_access(p) && p.uop.mem.store && (p.code == RSP_OK);
-    if (!(p.valid && p.mwr && p.locked)) begin
-      `CHECK(st_w_o.en == expect_bit, "st_w_o.en")
-    end
-    if (expect_bit) begin
-      `CHECK(st_w_o.addr == addr && st_w_o.size == p.uop.mem.size, "st_w_o.addr")
-      `CHECK(st_w_o.data == ref_truncate(p.uop.mem.size, p.c), "st_w_o.data")
-      cover_stores++;
-    end
+    if (is_access(p) && p.uop.mem.store && (p.code == RSP_OK)) cover_stores++;
   endtask
 
   // memory answers two cycles later, with random codes and data
@@ -664,6 +674,12 @@ module tb_du;
       if (keep_load) begin
         kept[w.tid] = w.replay ? kept[w.tid] : w.rdata;
         cover_keep++;
+        // this port's load answered OK, the other port retried, and another thread's
+        // packet is one stage behind
+        if (!w.replay && (w.other_code == RSP_RETRY) && stage[StE3].valid
+            && (stage[StE3].tid != w.tid)) begin
+          cover_keep_behind++;
+        end
       end
       done[w.tid] = keep_load;
       parked[w.tid] = 1'b1;
@@ -679,17 +695,6 @@ module tb_du;
       parked[abandon_i.tid] = 1'b0;
       has_saved[abandon_i.tid] = 1'b0;
       cover_abandon++;
-    end
-
-    // removal of the thread's younger packets
-    if (removed) begin
-      for (int s = StR; s <= StE3; s++) begin
-        if (stage[s].valid && (stage[s].tid == removed_tid)) begin
-          if ((s == StE2) && stage[s].sent) cover_killed_request++;
-        if (stage[s].mwr) cover_write_removed++;
-          stage[s].valid = 1'b0;
-        end
-      end
     end
 
     for (int t = 0; t < MaxThreads; t++) begin
@@ -714,7 +719,7 @@ module tb_du;
         packet_t candidate;
         bit      busy;
         pick = order[k];
-        if (parked[pick] || (removed && (removed_tid == tid_t'(pick)))) continue;
+        if (parked[pick] || (kill && (kill_tid == tid_t'(pick)))) continue;
         candidate = has_saved[pick] ? saved[pick] : random_packet(tid_t'(pick));
         busy = (stage[StE1].valid && (stage[StE1].tid == tid_t'(pick)))
             || (stage[StE2].valid && (stage[StE2].tid == tid_t'(pick)));
@@ -729,6 +734,20 @@ module tb_du;
         stage[StR] = candidate;
         has_saved[pick] = 1'b0;
         break;
+      end
+    end
+
+    // The scheduler sees the decision one cycle later and then clears every packet of the
+    // thread, also one selected in the decision cycle. The thread issues nothing then.
+    kill = removed;
+    kill_tid = removed_tid;
+    if (removed) begin
+      for (int s = StR; s <= StW; s++) begin
+        if (stage[s].valid && (stage[s].tid == removed_tid)) begin
+          if ((s == StE3) && stage[s].sent) cover_killed_request++;
+          if (stage[s].mwr) cover_write_removed++;
+          stage[s].valid = 1'b0;
+        end
       end
     end
   endtask
@@ -815,6 +834,10 @@ module tb_du;
     wdec_i = '0;
     abandon_i = '0;
     cycle = 0;
+    spent = 1'b0;
+    spent_tid = '0;
+    kill = 1'b0;
+    kill_tid = '0;
 
     agu_checks(cycles);
 
@@ -836,15 +859,16 @@ module tb_du;
                && (cover_sign_half > 0) && (cover_keep > 0) && (cover_replay_hit > 0)
                && (cover_replay_return > 0) && (cover_abandon > 0)
                && (cover_killed_request > 0) && (cover_stores > 0) && (cover_cmp > 0)
-               && (cover_lock_ok > 0) && (cover_write_removed > 0) && (cover_unlock[0] > 0)
+               && (cover_lock_ok > 0) && (cover_write_removed > 0) && (cover_keep_behind > 0)
+               && (cover_unlock[0] > 0)
                && (cover_unlock[1] > 0) && (cover_unlock[2] > 0) && (cover_unlock[3] > 0);
 
     $display("circular wraps up %0d down %0d with |I| >= L %0d, bit-reverse %0d, misaligned %0d",
              cover_circ_up, cover_circ_down, cover_circ_large, cover_brev, cover_misalign);
     $display("loads %0d (negative byte %0d, negative half %0d), stores %0d", cover_loads,
              cover_sign_byte, cover_sign_half, cover_stores);
-    $display("replay kept %0d, hit in E2 %0d, returned %0d, abandons %0d, killed requests %0d",
-             cover_keep, cover_replay_hit, cover_replay_return, cover_abandon,
+    $display("replay kept %0d (other port retried, other thread behind %0d), hit in E2 %0d, returned %0d, abandons %0d, killed requests %0d",
+             cover_keep, cover_keep_behind, cover_replay_hit, cover_replay_return, cover_abandon,
              cover_killed_request);
     $display("memop lock-reads answered OK %0d, write-unlocks add %0d sub %0d and %0d or %0d, write micro-ops removed %0d",
              cover_lock_ok, cover_unlock[0], cover_unlock[1], cover_unlock[2], cover_unlock[3],

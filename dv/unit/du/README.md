@@ -8,6 +8,8 @@ Each cycle a random thread issues a packet into R, or the slot stays empty. Abou
 
 The memory answers every request two cycles later with RETRY (20 percent), ERROR (5 percent) or OK, and with random load data that is zero beyond the size. The other port of the packet is given its own random code. The W decision follows the priority of the specification, so a load answered OK is often parked by a retry on the other port. A parked thread is woken after zero to six cycles and issues the same packet again, or is abandoned instead (3 percent per cycle).
 
+The replay entry takes the decision of its own W cycle, but the scheduler acts on it one cycle later. In that cycle every packet of the thread in R to W is cleared in `pipe_i`, including one that was selected while the decision was made, and the thread issues nothing. A younger load in E2 during the decision cycle therefore still sends its request.
+
 Circular operands place the base near a buffer that may lie at either end of the address space, with lengths of 0, 1 to 4, 16, 0xFFFF or random, and increments below, equal to and above the length in both directions.
 
 ## Checks
@@ -18,9 +20,11 @@ Circular operands place the base near a buffer that may lie at either end of the
 | E2 | every field of `dmem_req_o`, `lane_e2_o`, `base_e2_o`, `pred_e2_o` |
 | W | `ld_w_o` (extension of fresh or kept data), `stat_w_o`, `st_w_o` (also the write-unlock) |
 
+The testbench is built and run twice, with `TRACE` set and clear. With `TRACE` clear, `st_w_o` must stay zero.
+
 A write-unlock is expected exactly when the first pass sent its lock-read and was answered OK. Its address, size and data (the memop result on the lock-read data, truncated to the size) are compared in E2 and on `st_w_o` in W, and the memory always answers it OK.
 
-The replay entry is modelled per thread, including the rule that the replay spends the done bit when it reaches E2. The run fails if any of the following was never seen: circular wraps up and down, a wrap with an increment of at least the length, a bit-reversed access, a misaligned access, a negative signed byte and halfword, a stored access, a kept load, a replay returned in W, an abandon, a request that left from a packet removed in E2, a lock-read answered OK, a write-unlock of each memop operation, and a write micro-op removed with its parked first pass.
+The replay entry is modelled per thread, including the rule that the replay spends the done bit when it reaches E2. The run fails if any of the following was never seen: circular wraps up and down, a wrap with an increment of at least the length, a bit-reversed access, a misaligned access, a negative signed byte and halfword, a stored access, a kept load, a load kept while the other port retried with another thread's packet one stage behind, a replay returned in W, an abandon, a request that left from a packet removed one stage later, a lock-read answered OK, a write-unlock of each memop operation, and a write micro-op removed with its parked first pass.
 
 ## Running
 
@@ -29,4 +33,4 @@ make -C dv/unit/du            # lint eel_du, build and run seed 1
 make -C dv/unit/du run SEED=7 CYCLES=500000
 ```
 
-The build goes to `build/du/`. The last line of the run is `TB PASS cycles=N` or `TB FAIL errors=N`.
+The builds go to `build/du/trace/` and `build/du/notrace/`. Each run ends with `TB PASS cycles=N` or `TB FAIL errors=N`.
