@@ -126,6 +126,7 @@ module eel_ctl
   logic [31:0]                 cycle_hi_q;
   logic [MaxThreads-1:0][31:0] issued_q;
   logic [31:0]                 macs_q;
+  logic [1:0][3:0]             macs_w_q;
   logic [31:0]                 empty_q;
   logic [31:0]                 retries_q;
   logic [NumIrq-1:0]           irq_enable_q;
@@ -466,6 +467,16 @@ module eel_ctl
   // performance counters
   assign perf_clear = wr_do && wr_addr == OffPerfClear && wr_data[0];
 
+  // The park and commit inputs follow W by one cycle, so the multiply counts of the W
+  // packet are held for one cycle to meet them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      macs_w_q <= '0;
+    end else begin
+      macs_w_q <= perf_macs_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_q   <= '0;
@@ -485,7 +496,7 @@ module eel_ctl
           issued_q[perf_issue_tid_i] <= issued_q[perf_issue_tid_i] + 32'd1;
         end
         if (perf_macs_commit_i) begin
-          macs_q <= macs_q + 32'(perf_macs_i[0]) + 32'(perf_macs_i[1]);
+          macs_q <= macs_q + 32'(macs_w_q[0]) + 32'(macs_w_q[1]);
         end
         if (perf_empty_i) begin
           empty_q <= empty_q + 32'd1;

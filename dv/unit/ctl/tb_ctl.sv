@@ -42,6 +42,8 @@ module tb_ctl
   logic                          pc_wr_valid;
   tid_t                          pc_wr_tid;
   logic [31:0]                   pc_wr_data;
+  logic                          sched_wr_valid = 1'b0;
+  logic [31:0]                   sched_wr_data = '0;
 
   int unsigned                   errors = 0;
 
@@ -83,8 +85,8 @@ module tb_ctl
     .dbg_rsp_i(dbg_rsp),
     .run_ctl_o(run_ctl),
     .sched_cfg_o(sched_cfg),
-    .sched_wr_valid_i(1'b0),
-    .sched_wr_data_i('0),
+    .sched_wr_valid_i(sched_wr_valid),
+    .sched_wr_data_i(sched_wr_data),
     .state_i(state),
     .pc_wr_valid_o(pc_wr_valid),
     .pc_wr_tid_o(pc_wr_tid),
@@ -419,12 +421,15 @@ module tb_ctl
     logic [31:0] empty;
     logic [31:0] parks;
     logic [31:0] macs;
+    logic [1:0][3:0] last_macs;
 
     expect_write(12'h02C, 32'h1, RespOkay);
     for (int t = 0; t < MaxThreads; t++) issued[t] = '0;
     empty = '0;
     parks = '0;
     macs = '0;
+    // the commit strobe comes one cycle after W, with the multiply counts of W
+    last_macs = perf_macs;
     for (int cycle = 0; cycle < 400; cycle++) begin
       @(posedge clk);
       perf_issue       <= 1'($urandom_range(0, 1));
@@ -438,7 +443,8 @@ module tb_ctl
       if (perf_issue) issued[perf_issue_tid]++;
       if (perf_empty) empty++;
       if (perf_park) parks++;
-      if (perf_macs_commit) macs += 32'(perf_macs[0]) + 32'(perf_macs[1]);
+      if (perf_macs_commit) macs += 32'(last_macs[0]) + 32'(last_macs[1]);
+      last_macs = perf_macs;
     end
     @(posedge clk);
     perf_issue <= 1'b0;
@@ -461,6 +467,28 @@ module tb_ctl
   endtask
 
   // pc writes of halted threads reach the core with their thread and value
+  // a tfrcr to SCHED from the core sets the scheduling register like an AXI write
+  task automatic sched_writes();
+    logic [3:0] bits;
+    for (int i = 0; i < 8; i++) begin
+      bits = 4'($urandom);
+      @(posedge clk);
+      sched_wr_valid <= 1'b1;
+      sched_wr_data  <= {28'($urandom), bits};
+      @(posedge clk);
+      sched_wr_valid <= 1'b0;
+      sched_wr_data  <= $urandom;
+      @(posedge clk);
+      #1;
+      if (sched_cfg.dynamic !== bits[0] || sched_cfg.resv_en !== bits[1]
+          || sched_cfg.resv_tid !== bits[3:2]) begin
+        fail($sformatf("sched_cfg_o %b after a core write of %b", sched_cfg, bits));
+      end
+      expect_read(12'h004, {28'b0, bits}, RespOkay);
+      checks += 2;
+    end
+  endtask
+
   task automatic pc_writes();
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [31:0] value;
@@ -501,6 +529,7 @@ module tb_ctl
     end
     debug_window();
     perf_counters();
+    sched_writes();
     pc_writes();
 
     repeat (5) @(posedge clk);
