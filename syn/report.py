@@ -66,7 +66,11 @@ def cell_counts(stat):
     # the hierarchy table lists the cells of each module without its submodules
     table = stat.split("=== design hierarchy ===", 1)
     if len(table) < 2:
-        fail("synth_stat.txt has no design hierarchy")
+        # a unit without submodules has no hierarchy table
+        blocks = re.findall(r"^=== (eel_\S+) ===$.*?^\s+(\d+)\s+\S+\s+cells$", stat, re.M | re.S)
+        if len(blocks) != 1:
+            fail("synth_stat.txt has no design hierarchy")
+        return {blocks[0][0]: int(blocks[0][1])}
     counts = {}
     for line in table[1].splitlines()[5:]:
         row = re.match(r"^\s+(\d+)\s+\S+\s+(eel_\S+)$", line)
