@@ -8,6 +8,7 @@ const
 
   HOLD_RULE : true;
   HOLD_SEES_EARLY_WAKE : true;
+  HOLD_WAITS_FOR_REGISTERED_PARK : false;
   HOLD_EXEMPTS_REPLAY : true;
   UNLOCK_WAKE_PROMPT : true;
   CONFLICT_WAKE : true;
@@ -31,6 +32,7 @@ type
   state_t : enum {
     TS_READY,
     TS_WAIT,
+    TS_PARKING,
     TS_PARKED,
     TS_MID,
     TS_UNLOCK,
@@ -130,7 +132,7 @@ end;
 procedure deliver_wake(t : tid_t);
 begin
   alias c : core[t] do
-    if c.st = TS_WAIT then
+    if c.st = TS_WAIT | c.st = TS_PARKING then
       c.wake_rec := true;
     elsif c.st = TS_PARKED then
       c.st := TS_READY;
@@ -274,7 +276,10 @@ begin
     return false;
   end;
   return exists u : tid_t do
-    u != t & (core[u].woken | (HOLD_SEES_EARLY_WAKE & core[u].st = TS_WAIT & core[u].wake_rec))
+    u != t
+    & (core[u].woken
+       | (!HOLD_WAITS_FOR_REGISTERED_PARK & core[u].wake_rec
+          & (core[u].st = TS_PARKING | (HOLD_SEES_EARLY_WAKE & core[u].st = TS_WAIT))))
   end;
 end;
 
@@ -402,12 +407,7 @@ ruleset t : tid_t do
             c.kept[p] := rsp[t][p].rdata;
           end;
         end;
-        if c.wake_rec then
-          c.st := TS_READY;
-          c.woken := true;
-        else
-          c.st := TS_PARKED;
-        end;
+        c.st := TS_PARKING;
       elsif c.pc = 0 then
         c.mdata := rsp[t][0].rdata;
         assert served[t][0] = c.mdata "memop read data";
@@ -433,10 +433,27 @@ ruleset t : tid_t do
         undefine rsp[t][p];
         rsp[t][p].valid := false;
       end;
-      c.wake_rec := false;
+      if c.st != TS_PARKING then
+        c.wake_rec := false;
+      end;
       for p : port_t do
         undefine c.sent[p];
       end;
+    end;
+  end;
+
+  rule "registered park"
+    core[t].st = TS_PARKING
+  ==>
+  begin
+    alias c : core[t] do
+      if c.wake_rec then
+        c.st := TS_READY;
+        c.woken := true;
+      else
+        c.st := TS_PARKED;
+      end;
+      c.wake_rec := false;
     end;
   end;
 

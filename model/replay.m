@@ -9,12 +9,21 @@ const
   RETRY_BEATS_ERROR : false;
   ENTRY_USED_BY_ANY_PACKET : false;
   NO_STORE_RULE : false;
+  ENTRY_WRITTEN_LATE : false;
+  WAKE_AFTER_W_IGNORED : false;
+  KILL_SPARES_R : false;
+  MWR_KEPT_ON_REMOVAL : false;
+
+  -- requests of a removed packet in E2 that are held back, both true in the design
+  GATE_READS : true;
+  GATE_WRITES : true;
 
   -- false leaves the ERROR priority to the lost-wake check
   CHECK_ERROR_PRIORITY : true;
 
-  PC_HANDLER : 4;
-  PC_END : 5;
+  PC_MEMOP : 4;
+  PC_HANDLER : 5;
+  PC_END : 6;
 
 type
   port_t : 0..1;
@@ -24,14 +33,16 @@ type
   data_t : 0..2;
   events_t : 0..EVENTS;
 
-  kind_t : enum { AK_NONE, AK_LOAD, AK_STORE };
+  kind_t : enum { AK_NONE, AK_LOAD, AK_STORE, AK_LOCK, AK_UNLOCK };
   code_t : enum { RSP_OK, RSP_RETRY, RSP_ERROR };
   choice_t : enum { MEM_SERVE, MEM_RETRY, MEM_ERROR };
   state_t : enum { TS_RUNNING, TS_PARKED, TS_DONE };
+  owner_t : enum { LK_FREE, LK_CORE, LK_OTHER };
 
   packet_t : record
     valid : boolean;
     pc : pc_t;
+    mwr : boolean;
     replay : boolean;
     wake : boolean;
     stored : boolean;
@@ -45,22 +56,35 @@ type
     done : boolean;
     data : data_t;
     owner : pc_t;
+    source : pc_t;
+  end;
+
+  -- registered W decision (wdec_q)
+  decision_t : record
+    kill : boolean;
+    park : boolean;
+    woken : boolean;
+    target : pc_t;
+    late_done : array [port_t] of boolean;
+    late_data : array [port_t] of data_t;
   end;
 
 var
   -- stages R (1), E1 (2), E2 (3), E3 (4) and W (5)
   pipe : array [stage_t] of packet_t;
+  dec : decision_t;
 
   st : state_t;
   fetch_pc : pc_t;
   resume_pc : pc_t;
-  redirect : boolean;
   replay_next : boolean;
   entry : array [port_t] of entry_t;
   thread_wake : boolean;
+  mwr_data : data_t;
+  mwr_wait : 0..5;
 
   mem : array [row_t] of data_t;
-  locked : boolean;
+  lock : owner_t;
   waiter : boolean;
   wake_owed : boolean;
   events_left : events_t;
@@ -90,6 +114,10 @@ begin
     else
       return AK_STORE;
     end;
+  case PC_MEMOP:
+    if p = 0 then
+      return AK_LOCK;
+    end;
   end;
   return AK_NONE;
 end;
@@ -113,16 +141,37 @@ begin
   return 0;
 end;
 
-function has_store(pc : pc_t) : boolean;
+function access(pkt : packet_t; p : port_t) : kind_t;
 begin
-  return kind(pc, 0) = AK_STORE | kind(pc, 1) = AK_STORE;
+  if pkt.mwr then
+    if p = 0 then
+      return AK_UNLOCK;
+    end;
+    return AK_NONE;
+  end;
+  return kind(pkt.pc, p);
+end;
+
+function is_write(k : kind_t) : boolean;
+begin
+  return k = AK_STORE | k = AK_UNLOCK;
+end;
+
+function needs_distance(pc : pc_t) : boolean;
+begin
+  return kind(pc, 0) = AK_STORE | kind(pc, 1) = AK_STORE | pc = PC_MEMOP;
+end;
+
+function first_pass(pkt : packet_t) : boolean;
+begin
+  return pkt.valid & !pkt.mwr & pkt.pc = PC_MEMOP;
 end;
 
 function next_pc(pc : pc_t) : pc_t;
 begin
   if pc = PC_HANDLER then
     return resume_pc;
-  elsif pc = 3 then
+  elsif pc = PC_MEMOP then
     return PC_END;
   end;
   return pc + 1;
@@ -142,6 +191,7 @@ begin
     entry[p].done := false;
     undefine entry[p].data;
     undefine entry[p].owner;
+    undefine entry[p].source;
   end;
 end;
 
@@ -150,9 +200,15 @@ begin
   return entry[p].done & (pkt.replay | ENTRY_USED_BY_ANY_PACKET);
 end;
 
+procedure no_decision();
+begin
+  undefine dec;
+  dec.kill := false;
+end;
+
 -- memory decision for the requests that leave in E2
 
-procedure memory(var pkt : packet_t; choice : array [port_t] of choice_t);
+procedure memory(var pkt : packet_t; send : array [port_t] of boolean; choice : array [port_t] of choice_t);
 var
   we : array [port_t] of boolean;
   code : array [port_t] of code_t;
@@ -161,24 +217,22 @@ var
 begin
   owe := false;
   for p : port_t do
-    pkt.from_entry[p] := kind(pkt.pc, p) = AK_LOAD & uses_entry(pkt, p);
-    pkt.sent[p] := kind(pkt.pc, p) != AK_NONE & !pkt.from_entry[p];
-    we[p] := kind(pkt.pc, p) = AK_STORE;
+    we[p] := is_write(access(pkt, p));
     code[p] := RSP_OK;
   end;
 
   -- unreadable addresses
   for p : port_t do
-    if pkt.sent[p] & choice[p] = MEM_ERROR then
+    if send[p] & choice[p] = MEM_ERROR then
       code[p] := RSP_ERROR;
       events_left := events_left - 1;
     end;
   end;
 
   -- bank locked by the other thread
-  if locked then
+  if lock = LK_OTHER then
     for p : port_t do
-      if pkt.sent[p] & code[p] = RSP_OK then
+      if send[p] & code[p] = RSP_OK then
         code[p] := RSP_RETRY;
         waiter := true;
       end;
@@ -186,7 +240,7 @@ begin
   end;
 
   -- conflicts inside the cycle
-  if pkt.sent[0] & pkt.sent[1] & code[0] = RSP_OK & code[1] = RSP_OK then
+  if send[0] & send[1] & code[0] = RSP_OK & code[1] = RSP_OK then
     if we[0] != we[1] then
       if we[0] then
         code[0] := RSP_RETRY;
@@ -202,7 +256,7 @@ begin
 
   -- injected retries
   for p : port_t do
-    if pkt.sent[p] & code[p] = RSP_OK & choice[p] = MEM_RETRY then
+    if send[p] & code[p] = RSP_OK & choice[p] = MEM_RETRY then
       code[p] := RSP_RETRY;
       owe := true;
     end;
@@ -211,12 +265,12 @@ begin
   -- a write held back only by an ERROR on the other port owes no wake
   any_bad := false;
   for p : port_t do
-    if pkt.sent[p] & code[p] != RSP_OK then
+    if send[p] & code[p] != RSP_OK then
       any_bad := true;
     end;
   end;
   for p : port_t do
-    if pkt.sent[p] & we[p] & any_bad & code[p] = RSP_OK then
+    if send[p] & we[p] & any_bad & code[p] = RSP_OK then
       code[p] := RSP_RETRY;
     end;
   end;
@@ -226,22 +280,36 @@ begin
   end;
 
   for p : port_t do
-    if pkt.sent[p] then
+    if send[p] then
       pkt.code[p] := code[p];
     else
       undefine pkt.code[p];
     end;
-    if pkt.sent[p] & code[p] = RSP_OK & !we[p] then
+    if send[p] & code[p] = RSP_OK & !we[p] then
       pkt.rdata[p] := mem[row(pkt.pc, p)];
     else
       undefine pkt.rdata[p];
     end;
   end;
 
+  -- lock-read
+  if send[0] & access(pkt, 0) = AK_LOCK & code[0] = RSP_OK then
+    assert lock = LK_FREE "second lock owner";
+    lock := LK_CORE;
+  end;
+
+  -- writes
   for p : port_t do
-    if pkt.sent[p] & we[p] & code[p] = RSP_OK then
+    if send[p] & we[p] & code[p] = RSP_OK then
       assert !pkt.stored "store performed twice";
-      mem[row(pkt.pc, p)] := store_data(pkt.pc);
+      if access(pkt, p) = AK_UNLOCK then
+        assert lock = LK_CORE "write-unlock without the lock";
+        mem[row(pkt.pc, p)] := mwr_data + 1;
+        undefine mwr_data;
+        lock := LK_FREE;
+      else
+        mem[row(pkt.pc, p)] := store_data(pkt.pc);
+      end;
       pkt.stored := true;
     end;
   end;
@@ -253,17 +321,28 @@ procedure commit(var pkt : packet_t);
 var
   value : data_t;
 begin
+  if pkt.mwr then
+    assert pkt.code[0] = RSP_OK "write-unlock not answered OK";
+    assert pkt.stored "write-unlock not performed";
+    ref_mem[0] := ref_mem[0] + 1;
+    return;
+  end;
+
   assert pkt.pc = commit_pc "packet out of program order";
   for p : port_t do
-    if kind(pkt.pc, p) = AK_LOAD then
+    if kind(pkt.pc, p) = AK_LOAD | kind(pkt.pc, p) = AK_LOCK then
       if pkt.from_entry[p] then
         assert entry[p].done "replay entry cleared before use";
         assert entry[p].owner = pkt.pc "replay entry feeds another packet";
+        assert entry[p].source = pkt.pc "replay returns another packet's data";
         value := entry[p].data;
       else
         value := pkt.rdata[p];
       end;
       assert value = ref_mem[row(pkt.pc, p)] "load data";
+      if kind(pkt.pc, p) = AK_LOCK then
+        mwr_data := value;
+      end;
     elsif kind(pkt.pc, p) = AK_STORE then
       assert pkt.stored "store not performed";
       ref_mem[row(pkt.pc, p)] := store_data(pkt.pc);
@@ -280,11 +359,13 @@ begin
   assert !pkt.stored "store performed by a faulting packet";
   resume_pc := next_pc(pkt.pc);
   commit_pc := PC_HANDLER;
-  fetch_pc := PC_HANDLER;
-  replay_next := false;
   if !ENTRY_KEPT_ON_EXCEPTION then
     clear_entries();
   end;
+  dec.kill := true;
+  dec.park := false;
+  dec.woken := false;
+  dec.target := PC_HANDLER;
 end;
 
 procedure park(var pkt : packet_t; woken : boolean);
@@ -292,51 +373,90 @@ begin
   assert !pkt.stored "store performed by a parking packet";
   for p : port_t do
     if pkt.sent[p] & pkt.code[p] = RSP_OK & kind(pkt.pc, p) = AK_LOAD then
-      entry[p].done := true;
-      entry[p].data := pkt.rdata[p];
-      entry[p].owner := pkt.pc;
+      if ENTRY_WRITTEN_LATE then
+        dec.late_done[p] := true;
+        dec.late_data[p] := pkt.rdata[p];
+      else
+        entry[p].done := true;
+        entry[p].data := pkt.rdata[p];
+        entry[p].owner := pkt.pc;
+        entry[p].source := pkt.pc;
+      end;
     end;
   end;
-  fetch_pc := pkt.pc;
-  replay_next := true;
-  if woken then
-    st := TS_RUNNING;
-  else
-    st := TS_PARKED;
-  end;
+  dec.kill := true;
+  dec.park := true;
+  dec.woken := woken;
+  dec.target := pkt.pc;
 end;
 
 -- one clock cycle
 
 ruleset issue : boolean; choice0 : choice_t; choice1 : choice_t; wake : boolean; lock_event : boolean; interrupt : boolean do
   rule "cycle"
-    (choice0 = MEM_SERVE & choice1 = MEM_SERVE | pipe[3].valid)
+    (choice0 = MEM_SERVE & choice1 = MEM_SERVE
+     | (pipe[3].valid & !pipe[3].mwr & (!dec.kill | !GATE_READS | !GATE_WRITES)))
     & (events_left > 0 | (choice0 != MEM_ERROR & choice1 != MEM_ERROR))
     & !(choice0 = MEM_ERROR & choice1 = MEM_ERROR)
     & (!wake | wake_owed | SPURIOUS_WAKE)
-    & (!lock_event | LOCK_THREAD)
+    & (!lock_event | (LOCK_THREAD & lock != LK_CORE & !pipe[3].valid))
     & (!interrupt | (events_left > 0 & st = TS_PARKED & !wake))
     & (!issue
-       | (st = TS_RUNNING & !redirect & fetch_pc != PC_END
-          & (!has_store(fetch_pc) | NO_STORE_RULE | (!pipe[1].valid & !pipe[2].valid))))
+       | (st = TS_RUNNING & !dec.kill & fetch_pc != PC_END
+          & !exists s : 1..4 do first_pass(pipe[s]) end & mwr_wait = 0
+          & (!needs_distance(fetch_pc) | NO_STORE_RULE | (!pipe[1].valid & !pipe[2].valid))))
   ==>
   var
     choice : array [port_t] of choice_t;
+    send : array [port_t] of boolean;
     any_error : boolean;
     any_retry : boolean;
     woken : boolean;
-    remove : boolean;
+    k : kind_t;
   begin
     choice[0] := choice0;
     choice[1] := choice1;
-    remove := false;
 
-    -- requests leave in E2
+    -- entry written from the port one cycle late
+    if dec.kill & dec.park & ENTRY_WRITTEN_LATE then
+      for p : port_t do
+        if !isundefined(dec.late_done[p]) then
+          entry[p].done := true;
+          entry[p].owner := dec.target;
+          if pipe[5].valid & pipe[5].sent[p] & pipe[5].code[p] = RSP_OK & !is_write(access(pipe[5], p)) then
+            entry[p].data := pipe[5].rdata[p];
+            entry[p].source := pipe[5].pc;
+          else
+            entry[p].data := dec.late_data[p];
+            entry[p].source := dec.target;
+          end;
+        end;
+      end;
+    end;
+
+    -- requests leave in E2, gated by the registered decision
     if pipe[3].valid then
-      if WAKE_CLEARED_BY_ANY_REQUEST then
+      for p : port_t do
+        k := access(pipe[3], p);
+        pipe[3].from_entry[p] := k = AK_LOAD & uses_entry(pipe[3], p);
+        pipe[3].sent[p] := k != AK_NONE & !pipe[3].from_entry[p];
+        send[p] := pipe[3].sent[p]
+                   & (!dec.kill | (is_write(k) & !GATE_WRITES) | (!is_write(k) & !GATE_READS));
+      end;
+      if !dec.kill & WAKE_CLEARED_BY_ANY_REQUEST then
         thread_wake := false;
       end;
-      memory(pipe[3], choice);
+      memory(pipe[3], send, choice);
+    end;
+
+    -- removal of the thread's packets
+    if dec.kill then
+      for s : stage_t do
+        if pipe[s].valid & !(KILL_SPARES_R & s = 1) then
+          assert !pipe[s].stored "store performed by a removed packet";
+          empty(pipe[s]);
+        end;
+      end;
     end;
 
     -- wake pulse
@@ -352,6 +472,16 @@ ruleset issue : boolean; choice0 : choice_t; choice1 : choice_t; wake : boolean;
         st := TS_RUNNING;
       end;
     end;
+
+    -- park, redirect and replay mark from the registered decision
+    if dec.kill then
+      fetch_pc := dec.target;
+      replay_next := dec.park;
+      if dec.park & !dec.woken & !(wake & !WAKE_AFTER_W_IGNORED) then
+        st := TS_PARKED;
+      end;
+    end;
+    no_decision();
 
     -- W decision
     if pipe[5].valid then
@@ -374,23 +504,11 @@ ruleset issue : boolean; choice0 : choice_t; choice1 : choice_t; wake : boolean;
 
       if any_error & !(RETRY_BEATS_ERROR & any_retry) then
         take_exception(pipe[5]);
-        remove := true;
       elsif any_retry then
         assert !CHECK_ERROR_PRIORITY | !any_error "packet with an ERROR parks";
         park(pipe[5], woken);
-        remove := true;
       else
         commit(pipe[5]);
-      end;
-    end;
-
-    -- removal of the younger packets
-    if remove then
-      for s := 1 to 4 do
-        if pipe[s].valid then
-          assert !pipe[s].stored "store performed by a removed packet";
-          empty(pipe[s]);
-        end;
       end;
     end;
 
@@ -400,34 +518,41 @@ ruleset issue : boolean; choice0 : choice_t; choice1 : choice_t; wake : boolean;
     end;
     empty(pipe[1]);
 
-    -- issue from S, removed with the others in a removal cycle
-    if issue & !remove then
+    -- issue from S, or the write micro-op while the first pass is in E3
+    if first_pass(pipe[5]) | mwr_wait = 1 then
+      pipe[1].valid := true;
+      pipe[1].pc := PC_MEMOP;
+      pipe[1].mwr := true;
+      pipe[1].replay := false;
+      pipe[1].wake := false;
+      pipe[1].stored := false;
+    elsif issue then
       pipe[1].valid := true;
       pipe[1].pc := fetch_pc;
+      pipe[1].mwr := false;
       pipe[1].replay := replay_next;
       pipe[1].wake := false;
       pipe[1].stored := false;
-      for p : port_t do
-        undefine pipe[1].sent[p];
-        undefine pipe[1].from_entry[p];
-        undefine pipe[1].code[p];
-        undefine pipe[1].rdata[p];
-      end;
       replay_next := false;
+      if MWR_KEPT_ON_REMOVAL & fetch_pc = PC_MEMOP then
+        mwr_wait := 5;
+      end;
       fetch_pc := next_pc(fetch_pc);
     end;
-    redirect := remove;
+    if mwr_wait > 0 then
+      mwr_wait := mwr_wait - 1;
+    end;
 
-    -- other thread holds or frees the lock
+    -- other thread takes or frees the lock in a cycle with no core packet in E2
     if lock_event then
-      if locked then
-        locked := false;
+      if lock = LK_OTHER then
+        lock := LK_FREE;
         if waiter then
           waiter := false;
           wake_owed := true;
         end;
       else
-        locked := true;
+        lock := LK_OTHER;
       end;
     end;
 
@@ -442,7 +567,7 @@ ruleset issue : boolean; choice0 : choice_t; choice1 : choice_t; wake : boolean;
       st := TS_RUNNING;
     end;
 
-    if st = TS_RUNNING & fetch_pc = PC_END & forall s : stage_t do !pipe[s].valid end then
+    if st = TS_RUNNING & fetch_pc = PC_END & !dec.kill & forall s : stage_t do !pipe[s].valid end then
       st := TS_DONE;
     end;
 
@@ -457,18 +582,20 @@ begin
   for s : stage_t do
     empty(pipe[s]);
   end;
+  no_decision();
   st := TS_RUNNING;
   fetch_pc := 0;
   undefine resume_pc;
-  redirect := false;
   replay_next := false;
   clear_entries();
   thread_wake := false;
+  undefine mwr_data;
+  mwr_wait := 0;
   mem[0] := 0;
   mem[1] := 1;
   ref_mem[0] := 0;
   ref_mem[1] := 1;
-  locked := false;
+  lock := LK_FREE;
   waiter := false;
   wake_owed := false;
   events_left := EVENTS;
@@ -478,13 +605,20 @@ end;
 -- properties
 
 invariant "no lost wake"
-  SPURIOUS_WAKE | (st = TS_PARKED -> (wake_owed | (waiter & locked)));
+  SPURIOUS_WAKE | (st = TS_PARKED -> (wake_owed | (waiter & lock = LK_OTHER)));
 
 invariant "parked thread has no packet in flight"
-  st = TS_PARKED -> forall s : stage_t do !pipe[s].valid end;
+  st = TS_PARKED -> (!dec.kill & forall s : stage_t do !pipe[s].valid end);
+
+invariant "lock held only ahead of a write-unlock"
+  lock = LK_CORE ->
+    exists s : stage_t do
+      (first_pass(pipe[s]) & s >= 4) | (pipe[s].valid & pipe[s].mwr & s <= 3)
+    end;
 
 invariant "memory matches committed stores"
-  forall s : stage_t do !(pipe[s].valid & pipe[s].stored) end -> mem[1] = ref_mem[1];
+  forall s : stage_t do !(pipe[s].valid & pipe[s].stored) end
+  -> (mem[0] = ref_mem[0] & mem[1] = ref_mem[1]);
 
 liveness "thread can finish"
   st = TS_DONE;

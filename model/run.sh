@@ -20,6 +20,7 @@ runs=(
   "protocol_no_hold|protocol|lock starvation bound|HOLD_RULE : false;"
   "protocol_bound_0|protocol|lock starvation bound|STREAK_BOUND : 0;"
   "protocol_hold_late|protocol|lock starvation bound|HOLD_SEES_EARLY_WAKE : false;"
+  "protocol_hold_registered|protocol|lock starvation bound|HOLD_WAITS_FOR_REGISTERED_PARK : true;"
   "protocol_unlock_wake_late|protocol|lock starvation bound|UNLOCK_WAKE_PROMPT : false;"
   "protocol_hold_on_replay|protocol|deadlock|HOLD_EXEMPTS_REPLAY : false;"
   "protocol_no_conflict_wake|protocol|no lost wake|CONFLICT_WAKE : false;"
@@ -32,6 +33,12 @@ runs=(
   "replay_retry_beats_error_hang|replay|no lost wake|RETRY_BEATS_ERROR : true;CHECK_ERROR_PRIORITY : false;"
   "replay_entry_any_packet|replay|replay entry cleared before use|ENTRY_USED_BY_ANY_PACKET : true;"
   "replay_no_store_rule|replay|store performed by a removed packet|NO_STORE_RULE : true;"
+  "replay_gate_writes_only|replay|lock held only ahead of a write-unlock|GATE_READS : false;"
+  "replay_gate_reads_only|replay|store performed by a removed packet|GATE_WRITES : false;"
+  "replay_entry_late|replay|replay returns another packet's data|ENTRY_WRITTEN_LATE : true;"
+  "replay_wake_after_w_ignored|replay|no lost wake|WAKE_AFTER_W_IGNORED : true;"
+  "replay_mwr_kept|replay|parked thread has no packet in flight|MWR_KEPT_ON_REMOVAL : true;"
+  "replay_kill_spares_r|replay|parked thread has no packet in flight|KILL_SPARES_R : true;"
 )
 
 check() {
@@ -55,14 +62,16 @@ check() {
 
   local start=$SECONDS
   {
-    rumur --deadlock-detection stuck --output "$build/$name.c" "$source" &&
+    rumur --deadlock-detection stuck --threads "$threads" --output "$build/$name.c" "$source" &&
       cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread &&
       "$build/$name"
   } >"$build/$name.log" 2>&1
   echo "$((SECONDS - start))" >"$build/$name.time"
 }
 
-jobs_max=${MODEL_JOBS:-4}
+# one search thread per run keeps the state counts of failing runs repeatable
+threads=${MODEL_THREADS:-1}
+jobs_max=${MODEL_JOBS:-2}
 for entry in "${runs[@]}"; do
   IFS='|' read -r name model expect constants <<<"$entry"
   rm -f "$build/$name.log" "$build/$name.time"
