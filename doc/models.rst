@@ -5,15 +5,20 @@ The retry, wake, replay and memop-lock rules of the data ports are checked by
 two Murphi models in ``model/``, written from the interface and
 microarchitecture documents before the memop and replay logic of the RTL.
 ``make model`` runs ``model/run.sh``, which builds every run with rumur into
-``build/model/`` (``rumur --deadlock-detection stuck``, then
+``build/model/`` (``rumur --deadlock-detection stuck --threads 1``, then
 ``cc -O2 -mcx16 ... -lpthread``), prints one line per run and exits non-zero
-when any run does not give its expected result or when rumur is missing. The
+when any run does not give its expected result or when rumur is missing. Two
+runs are built and searched at a time (``MODEL_JOBS``), each with one search
+thread (``MODEL_THREADS``), so the state counts below are repeatable. The
 models are not part of CI.
 
 Each run sets model constants by replacing their lines in a copy of the model.
 The design runs must find no error. The other runs switch one rule off or
 break it on purpose, and must fail with the named property. Logs with the full
-counterexample traces are left in ``build/model/<run>.log``.
+counterexample traces are left in ``build/model/<run>.log``, and
+``model/cycles.py <log>`` prints a replay-model trace as one line per cycle
+(thread state, the packet in each stage with its port answers, the bank lock
+and the registered decision).
 
 Protocol model
 --------------
@@ -44,10 +49,16 @@ RETRY, and the write held back when the other request is not OK. A memop is a
 lock-read followed by a write-unlock from the same thread, which is never
 retried. A thread retried on the locked bank is woken at the unlock, and
 every other retry is woken at some later step. Wakes can arrive before the
-thread has seen its RETRY response, and spurious wakes can be switched on. The
-core side keeps the replay entry (done bit and data per port), the per-packet
-wake record from the cycle the requests leave, and the scheduler hold on new
-memop first passes.
+thread has seen its RETRY response, and spurious wakes can be switched on.
+
+The core side keeps the replay entry (done bit and data per port), the
+per-packet wake record from the step the requests leave, and the scheduler
+hold on new memop first passes. A retried packet passes through two steps,
+the W decision and the registered park of the next cycle, and the other
+thread can act between them. A wake that arrives between the requests and the
+registered park is recorded for the packet. The hold counts a thread as woken
+from the step its wake is recorded, whether the packet is still waiting for
+its answers, has been decided in W or is parked.
 
 The model checks:
 
@@ -75,9 +86,10 @@ Replay model
 
 ``model/replay.m`` works cycle by cycle. It contains one core thread in stages
 S, R, E1, E2, E3 and W, and a second thread that only takes and frees the
-bank lock. The core thread may issue in any cycle (distance 1, as in dynamic
-mode), a packet with a store waits while the thread has a packet in R or E1,
-requests leave in E2 and responses arrive in W. The program is:
+bank lock, in cycles in which the core thread has no packet in E2. The core
+thread may issue in any cycle (distance 1, as in dynamic mode). A packet with
+a store or a memop waits while the thread has a packet in R or E1, requests
+leave in E2 and responses arrive in W. The program is:
 
 .. list-table::
    :header-rows: 1
@@ -97,24 +109,54 @@ requests leave in E2 and responses arrive in W. The program is:
    * - 3
      - load row 1
      - store row 1 (conflicts with port 0)
-   * - handler
+   * - 4
+     - memop add 1 to row 0
+     - none
+   * - 5 (handler)
      - load row 0
      - none
 
-Every request can be answered OK, RETRY or, once per run, ERROR, and one
-interrupt can abandon a parked packet instead of the ERROR. An exception goes
-to the handler and continues after the faulting packet. An interrupt goes to
-the handler and continues at the abandoned packet.
+The memop first pass sends a lock-read in E2. While it is in R, E1 and E2 the
+thread issues nothing, and in the cycle it is in E3 the write micro-op is
+inserted in its place. The micro-op takes the data of the lock-read from the
+first pass's W and sends the write-unlock in its own E2, four cycles after the
+lock-read. Every request can be answered OK, RETRY or, once per run, ERROR,
+except the write-unlock, which is always OK. One interrupt can abandon a
+parked packet instead of the ERROR. An exception goes to the handler and
+continues after the faulting packet. An interrupt goes to the handler and
+continues at the abandoned packet.
 
 The W decision is ERROR first, then park if any port was retried, then
-commit. A park or an exception removes the thread's packets in S to E3, and
-the redirect blocks issue in the next cycle. The request of a younger packet
-in E2 still leaves in that cycle and its response is dropped. The replay entry
-is set at park and cleared on commit, on exception and on abandon.
+commit. It is registered, and the two copies act as follows:
 
-The model checks the review cases below, program order of commits and
-exceptions, load data against memory in program order, store count per
-packet, no lost wake, an empty pipeline while PARKED, and progress (liveness).
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - W (decision)
+     - Commit of the packet and its load data checks, exception bookkeeping
+       (handler return address), and the replay entry: done bits and kept
+       data written from the same-cycle response on park, cleared on commit
+       and on exception. A packet may still be selected in S.
+   * - W + 1 (registered decision)
+     - Every packet of the thread in R, E1, E2, E3 and W is removed, including
+       the one selected in S in the decision cycle. The E2 request of the
+       removed packet (load, store, lock-read or write-unlock) is not sent.
+       The thread issues nothing, fetch is redirected, the next packet issued
+       is marked as the replay, and the thread becomes PARKED unless a wake
+       was recorded for the packet up to W or arrives in this cycle.
+
+A memop write micro-op is not inserted when its first pass has been removed,
+and a micro-op already in R or E1 is removed with the other packets. The
+request of a younger packet that left in E2 in the decision cycle is still
+sent and its response is dropped. Wake bits are recorded in the cycle they
+arrive, for every packet in E2, E3 and W.
+
+The model checks program order of commits and exceptions, load and lock-read
+data against memory in program order, the store count per packet, no lost
+wake, an empty pipeline while PARKED, progress (liveness), and the review
+cases below.
 
 .. list-table::
    :header-rows: 1
@@ -132,13 +174,21 @@ packet, no lost wake, an empty pipeline while PARKED, and progress (liveness).
      - No store is performed by a packet that parks, faults or is removed.
    * - (e) both ports on one bank
      - The thread can finish with packets 0 and 3.
+   * - (f) memop first pass three cycles behind a retried packet
+     - The bank is locked by the core only while a first pass is in E3 or W
+       or its write micro-op is in R, E1 or E2, so every lock is followed by
+       a write-unlock.
+   * - (g) one port OK, the other RETRY, another packet right behind
+     - The replay entry keeps the response of the packet that parked, never
+       that of the packet behind it.
 
 Results
 -------
 
-Run times are for eight cores. Compilation of each verifier takes about
-7 seconds and is not included. State counts of the failing runs depend on the
-order in which the search threads reach the error.
+States are those of the search with one thread. Time is the wall-clock time
+of the whole run (rumur, the C compiler and the search), with two runs in
+parallel on the eight-core build machine. The search alone takes at most
+22 seconds (``protocol_spurious``).
 
 .. list-table::
    :header-rows: 1
@@ -151,95 +201,130 @@ order in which the search threads reach the error.
    * - protocol
      - design
      - no error
-     - 40,999
-     - 6
+     - 70,579
+     - 11
    * - protocol_reserved
      - thread 1 reserved
      - no error
-     - 36,695
-     - 3
+     - 62,107
+     - 10
    * - protocol_spurious
      - spurious wakes on
      - no error
-     - 156,516
-     - 12
+     - 246,440
+     - 28
    * - protocol_no_hold
      - no hold rule
      - starvation bound
-     - about 600
-     - 0
+     - 8,124
+     - 7
    * - protocol_bound_0
      - bound 0
      - starvation bound
      - 5
-     - 0
+     - 7
    * - protocol_hold_late
-     - hold ignores a wake recorded before the park
+     - hold ignores a wake recorded before the W decision
      - starvation bound
-     - about 4,000
-     - 0
+     - 8,127
+     - 7
+   * - protocol_hold_registered
+     - hold waits for the registered park
+     - starvation bound
+     - 8,126
+     - 9
    * - protocol_unlock_wake_late
      - unlock wake delayed
      - starvation bound
-     - about 1,400
-     - 0
+     - 10,922
+     - 6
    * - protocol_hold_on_replay
      - hold also applies to a woken memop replay
      - deadlock
-     - about 70
-     - 0
+     - 861
+     - 7
    * - protocol_no_conflict_wake
      - no wake after a conflict retry
      - lost wake
-     - about 100
-     - 0
+     - 285
+     - 6
    * - replay
      - design
      - no error
-     - 7,414
-     - 1
+     - 8,969
+     - 8
    * - replay_no_lock
      - no lock thread
      - no error
-     - 2,332
-     - 0
+     - 3,503
+     - 6
    * - replay_spurious
      - spurious wakes on
      - no error
-     - 7,943
-     - 2
+     - 9,991
+     - 8
    * - replay_wake_any_request
      - wake record reset by any request
      - lost wake
-     - about 100
-     - 0
+     - 470
+     - 7
    * - replay_entry_kept
      - entry not cleared on exception
      - entry feeds another packet
-     - about 6,000
-     - 1
+     - 7,188
+     - 6
    * - replay_retry_beats_error
      - RETRY beats ERROR
      - ERROR packet parks
-     - about 100
-     - 0
+     - 228
+     - 6
    * - replay_retry_beats_error_hang
      - RETRY beats ERROR, priority check off
      - lost wake
-     - about 3,000
-     - 0
+     - 5,093
+     - 7
    * - replay_entry_any_packet
      - done bits used by any packet
      - entry cleared before use
-     - about 1,300
-     - 0
+     - 2,599
+     - 7
    * - replay_no_store_rule
      - no store rule
      - store by a removed packet
-     - about 2,000
-     - 0
+     - 1,711
+     - 6
+   * - replay_gate_writes_only
+     - only stores and write-unlocks gated in E2
+     - lock held only ahead of a write-unlock
+     - 5,157
+     - 8
+   * - replay_gate_reads_only
+     - only loads and lock-reads gated in E2
+     - store by a removed packet
+     - 2,965
+     - 5
+   * - replay_entry_late
+     - entry written from the port in the cycle after W
+     - replay returns another packet's data
+     - 2,555
+     - 6
+   * - replay_wake_after_w_ignored
+     - registered park ignores a wake of its own cycle
+     - lost wake
+     - 447
+     - 6
+   * - replay_mwr_kept
+     - write micro-op kept when its first pass is removed
+     - packet in flight while parked
+     - 5,485
+     - 7
+   * - replay_kill_spares_r
+     - registered decision does not remove the packet in R
+     - packet in flight while parked
+     - 449
+     - 6
 
-The whole script takes about 70 seconds with four runs in parallel.
+The whole script takes about 100 seconds.
 
 Decisions
 ---------
@@ -255,11 +340,13 @@ testbench must follow them.
    back only by an ERROR on the other port needs no wake, because the packet
    takes the exception.
 #. A wake may arrive in any cycle after the request, including the cycles
-   before the RETRY response. A wake in the cycle the request leaves in E2 or
-   in the cycle of the W decision counts for that packet.
+   before the RETRY response. A wake counts for the packet in every cycle from
+   its E2 to its W, and also in the cycle after W, in which the registered
+   decision parks the thread. A wake in that cycle keeps the thread running.
 #. The hold on new memop first passes counts a thread as woken from the cycle
-   its wake is recorded, even while its packet is still between E2 and W, and
-   until the thread re-issues the packet or the packet commits.
+   its wake is recorded, while its packet is still between E2 and W and in the
+   cycle of the registered decision, and until the thread re-issues the packet
+   or the packet commits.
 #. A woken thread may re-issue its own parked memop first pass while another
    thread is also woken. Without this exemption two woken threads with memops
    hold each other forever.
@@ -271,13 +358,17 @@ testbench must follow them.
    the unlock wake together with the unlock.
 #. Only the replay of a parked packet uses the done bits. The packet is marked
    as the replay when it is the first packet of its thread issued after the
-   park, the entry is looked up in E2, and that choice travels with the packet
-   to W.
+   registered park, the entry is looked up in E2, and that choice travels with
+   the packet to W.
 #. The starvation bound counts lock holds, not RETRY answers. Early, stale or
    spurious wakes can make a thread retry several times during one hold,
    which only costs replays. Holds by the reserved thread are not counted,
    because the reserved thread is exempt from the hold and can starve other
    threads on one word.
+#. Every E2 request, reads as well as writes, is gated by the registered
+   decision of its thread. Gating only the writes leaves a lock-read of a
+   removed first pass in flight, and gating only the reads lets a store of a
+   removed packet through.
 
 Note that the wake sentence of the interface ("in the cycle after the request,
 with the RETRY response") reads as if the RETRY response came one cycle after
@@ -288,47 +379,88 @@ Counterexamples
 ---------------
 
 Each failing run gives a trace that a directed test must reproduce on the RTL.
+Cycles of the replay model count from reset, with packet 0 selected in S in
+cycle 0, and a registered decision is named by the cycle in which it acts
+(the cycle after W).
 
-Hold rule off. Thread 1 locks W, thread 0 meets the lock and waits. Thread 1
-unlocks, wakes thread 0 and locks W again with its next memop before thread 0
-replays, so thread 0 meets a second hold.
+Hold rule off. Thread 1 meets the lock of thread 0. Thread 0 unlocks, wakes
+thread 1 and locks W again with its next memop before thread 1 replays, so
+thread 1 meets a second hold.
 
 Hold ignores an early wake. Thread 1 meets the lock of thread 0. Thread 0
 unlocks while the RETRY response of thread 1 is still on its way, so the wake
-is recorded before the park. Thread 0 starts a new memop because thread 1 is
-not yet parked, and thread 1 meets the second hold at its replay.
+is recorded before the W decision. Thread 0 runs packets 1 and 2 and starts a
+new memop while thread 1 still waits for its answer, and thread 1 meets the
+second hold at its replay.
 
-Late unlock wake. The wake of thread 0 is still on its way when thread 1, the
-owner, issues its next memop, so the hold does not see thread 0 and it meets
+Hold waits for the registered park. As above, but thread 0 starts its new
+memop after the W decision of thread 1 and before its registered park. This is
+the two-thread memop loop in which the owner locks again every eight cycles.
+
+Late unlock wake. The wake of thread 1 is still on its way when thread 0, the
+owner, issues its next memop, so the hold does not see thread 1 and it meets
 the second hold.
 
 Hold on the replay. Both memop first passes are answered with an injected
-RETRY, and both threads park and are woken. Each sees the other as woken and neither
-re-issues.
+RETRY, and both threads park and are woken. Each sees the other as woken and
+neither re-issues.
 
 No conflict wake. The two loads of packet 1 meet in different rows, port 1
 is retried, and the thread parks with no wake on its way.
 
-Wake record reset by any request. Packet 0 is retried in E2, its wake arrives
-while it is in E3, and packet 1 (issued one cycle later) sends its request in
-the cycle packet 0 is in W. The request clears the record and packet 0 parks
-for good.
+Wake record reset by any request. Packet 0 (S at 0) is retried on port 1 in
+E2 at 3, and its wake arrives at 4 while it is in E3. Packet 1 (S at 2) sends
+its request at 5, while packet 0 is in W. The request clears the record, and
+the thread parks for good at 6.
 
-Entry kept on exception. Packet 3 parks with its load done, the replay gets
-ERROR on the store and takes the exception. The handler load is retried and
-parks, and its replay returns the load data of packet 3.
+Entry kept on exception. Packet 0 parks at 6 with port 0 done. Its replay
+(S at 7) is answered ERROR on port 1 and takes the exception at 13. The
+handler load (S at 14) is retried and parks at 20, and its replay returns the
+kept data of packet 0 at its W in cycle 26.
 
-RETRY beats ERROR. Packet 3 gets ERROR on its load, and its store is held back
-with RETRY. The packet parks instead of faulting, and because the held-back
-store owes no wake the thread never leaves PARKED.
+RETRY beats ERROR. Packet 0 is answered RETRY on port 0 and ERROR on port 1
+in cycle 3, and parks at W in cycle 5 instead of faulting. With the priority
+check off, packet 3 (S at 14) gets ERROR on its load and its store is held
+back with RETRY in cycle 17. The packet parks at 20, and because the
+held-back store owes no wake the thread never leaves PARKED.
 
-Done bits used by any packet. Packet 0 parks with port 0 done, its replay is
-followed by packet 1 at distance 1. Packet 1 sees the done bit in E2 and sends
-no load, then packet 0 commits and clears the entry before packet 1 reaches W.
+Done bits used by any packet. Packet 0 parks at 6 with port 0 done, its replay
+is selected at 7 and packet 1 follows at 8. Packet 1 sees the done bit in E2
+at 11 and sends no load, then the replay commits at 12 and clears the entry
+before packet 1 reaches W at 13.
 
-No store rule. Packet 0 parks on a conflict while packet 2 (a lone store
-issued two cycles later) is in E2. Its store is performed and the packet is
-removed.
+No store rule. Packet 0 (S at 0) parks on its conflict while packet 2 (a lone
+store selected at 2) is in E2 at 5. Its store is performed and the packet is
+removed at 6.
+
+Only writes gated. Packet 3 (a load and a store) is selected
+at 14 and the memop first pass at 17. Packet 3 is retried in W at 19, and in
+cycle 20 its registered park removes the first pass while its lock-read
+leaves in E2. The bank stays locked by a packet that no longer exists, and no
+write-unlock follows.
+
+Only reads gated. Packet 1 (S at 8) is retried with an injected RETRY and
+decided in W at 13. Packet 2, a store selected three cycles behind it at 11,
+is in E2 at 14 when the registered park removes it, and its store is
+performed.
+
+Entry written late. Packet 0 (S at 0) is answered OK on
+port 0 and RETRY on port 1, and packet 1 (S at 1) loads row 0 on port 0 right
+behind it. If the entry is written at 6 from the port, it keeps the response
+of packet 1, and the replay of packet 0 returns that data at its W in
+cycle 12.
+
+Wake after W ignored. Packet 0 parks in W at 5, and its wake arrives at 6,
+the cycle of the registered park. If the registered park does not look at
+that wake, the thread is PARKED with no wake in flight.
+
+Write micro-op kept. In the trace of the write-only gate (packet 3 retried at 19,
+first pass removed at 20), the write micro-op is inserted at 21 although its
+first pass is gone, and it sits in R of a parked thread.
+
+Packet in R spared. Packet 0 parks in W at 5, and packet 1 is selected in S
+in that same cycle. If the registered park at 6 leaves R alone, packet 1
+stays in flight while the thread is PARKED.
 
 .. list-table::
    :header-rows: 1
@@ -342,6 +474,10 @@ removed.
      - The owner unlocks in the cycle before a retried thread's W, and the
        owner's next memop first pass is held until the retried thread
        re-issues.
+   * - protocol_hold_registered
+     - Two threads loop on memops to one bank in interleaved mode, with the
+       unlock wake arriving in the retried thread's W, and the owner's next
+       first pass is held in the cycle of the registered park.
    * - protocol_unlock_wake_late
      - Back-to-back memops of one thread against a retried thread, and the
        second first pass waits for the woken thread.
@@ -352,11 +488,11 @@ removed.
      - Two loads of one packet in different rows of one bank, and the thread
        is woken and commits.
    * - replay_wake_any_request
-     - A retried load packet followed at distance 1 by a load packet, with
-       the wake given in the cycle before the retried packet's W.
+     - A retried load packet followed at distance 2 by a load packet, with
+       the wake given while the retried packet is in E3.
    * - replay_entry_kept
-     - A load and store packet parks with the load done, faults on replay,
-       and the handler's parked load returns fresh data.
+     - A packet parks with one load done, faults on replay, and the handler's
+       parked load returns fresh data.
    * - replay_retry_beats_error
      - ERROR on one port and RETRY on the other in one packet raises the data
        ERROR exception with no replay.
@@ -366,6 +502,24 @@ removed.
    * - replay_no_store_rule
      - A retried load followed by a store packet in dynamic mode, and the
        store is not visible before the load packet commits.
+   * - replay_gate_writes_only
+     - A memop first pass three cycles behind a retried packet in dynamic
+       mode, and the bank is free after the registered park.
+   * - replay_gate_reads_only
+     - A store packet three cycles behind a retried load packet, and the
+       store is not performed before the replay commits.
+   * - replay_entry_late
+     - One port OK and the other retried, with a load on the OK port right
+       behind, and the replay returns the parked packet's own data.
+   * - replay_wake_after_w_ignored
+     - A wake in the cycle after the retried packet's W, and the thread
+       replays without another wake.
+   * - replay_mwr_kept
+     - As replay_gate_writes_only, and no write micro-op is issued for the
+       removed first pass.
+   * - replay_kill_spares_r
+     - A retried packet with the next packet selected in S in its W cycle,
+       and that packet commits only after the replay.
 
 Limits
 ------
@@ -375,11 +529,14 @@ or single step. It keeps at most one packet of each thread in flight, which is
 exact for its program because every pair of neighbouring packets contains a
 store or a memop. It has no cycle timing, so a lock can be held for any number
 of steps and the owner can run other packets between the RETRY and the W
-decision of another thread. It checks memops only with the add operation and
-runs the program twice per thread.
+decision of another thread, or between that decision and the registered park.
+It checks memops only with the add operation and runs the program twice per
+thread.
 
 The replay model contains one core thread, no register hazards or bypass, no
-branches, no memop passes and no L2 fills (an injected RETRY with a later wake
-stands for them). One ERROR or one interrupt is allowed per run, and halt and
-single step are not modelled. Requests of the lock thread are not modelled,
-only its lock.
+branches and no L2 fills (an injected RETRY with a later wake stands for
+them). Its memop first pass may issue in any cycle, which includes its own
+turn. One ERROR or one interrupt is allowed per run, and halt and single step
+are not modelled. Requests of the lock thread are not modelled, only its
+lock, and the memop is the last program packet, so no packet follows a write
+micro-op except after an exception or an interrupt.
