@@ -193,6 +193,11 @@ issue, when any of the following holds. It then has no other effect.
 * It holds a memop together with any other memory access.
 * An instruction uses ``.new`` on a predicate that no ALU32 compare or
   compare-and-jump of the same packet writes.
+* An instruction that writes a predicate is conditional on a ``.new``
+  predicate. Of the predicate writers, only the register-form compares and
+  the predicate-logic instructions (and.p to not.p) have a condition field, so
+  this rule concerns them. A condition on a predicate before the packet is
+  allowed.
 * An opcode, function or field value is marked reserved below, a pair field
   names an odd register, or a control-register transfer names a register that
   does not exist or writes a read-only one.
@@ -226,9 +231,15 @@ instruction whose condition is false has no effect, raises no exception and
 sends no memory request.
 
 Only ALU32 compares (register and immediate forms) and cmpjump produce
-``.new`` values. A compare that is itself conditional and whose condition is
-false produces none, and a ``.new`` read of its predicate then gives the value
-before the packet.
+``.new`` values, and a predicate has at most one writer in a packet. The
+``.new`` value of Pn is the result of its producer when the producer is
+enabled, and Pn as it was before the packet otherwise. A producer that is
+itself conditional is enabled by a predicate before the packet, because a
+predicate writer may not be conditional on a ``.new`` predicate, so ``.new``
+values are one level deep. For example, in
+``{ if p1 cmp.eq p0, r2, r3 ; if p0.new memw [r4+0], r5 }`` with P1 false the
+compare is disabled, P0.new is the old P0, and the store is performed only if
+that old value is true, whatever R2 and R3 hold.
 
 Encoding
 --------

@@ -533,10 +533,22 @@ def parse_item(text, ctx, pc):
     return parse_insn(text, ctx, pc)
 
 
+def chained_new(item):
+    word = item.word
+    if item.cls != "alu" or (word >> 25) & 1:
+        return False
+    func = (word >> 20) & 31
+    writes_pred = func in ALU_CMP.values() or func in ALU_PLOGIC.values()
+    return writes_pred and (word & 0x10) != 0 and (word & 0x4) != 0
+
+
 def build_packet(items, marks, illegal):
     if not items:
         items = [Insn("nop", 0)]
     if not illegal:
+        if any(chained_new(item) for item in items):
+            raise AsmError("a compare or predicate-logic instruction cannot be conditional on "
+                           "a .new predicate (an illegal packet, write it inside .illegal)")
         duplex = [item for item in items if item.cls == "duplex"]
         xu = [item for item in items if item.cls == "xu"]
         mem = [item for item in items if item.cls == "mem"]

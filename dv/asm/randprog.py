@@ -63,6 +63,16 @@ class Generator:
         negate = "!" if self.rng.random() < 0.5 else ""
         return f"if {negate}p{pred}{'.new' if new else ''}"
 
+    # a predicate writer may only be conditional on a predicate from before the packet
+    def producer(self, pred):
+        rng = self.rng
+        if rng.random() < 0.3:
+            source, other = rng.choice(DATA_REGS), rng.choice(DATA_REGS)
+            guard = rng.choice([item for item in range(4) if item != pred])
+            return (f"{self.condition(guard, False)} {rng.choice(CMP)} p{pred}, r{source}, "
+                    f"r{other}")
+        return self.compare(pred)
+
     def access(self, dest, store, base):
         rng = self.rng
         name, size = rng.choice(STORES if store else LOADS)
@@ -79,7 +89,7 @@ class Generator:
     def predicated_packet(self):
         rng = self.rng
         pred = rng.randint(0, 3)
-        items = [self.compare(pred)]
+        items = [self.producer(pred)]
         dests = self.pick_regs(2)
         items.append(f"{self.condition(pred, True)} {rng.choice(ALU3)} r{dests[0]}, "
                       f"r{rng.choice(DATA_REGS)}, r{rng.choice(DATA_REGS)}")
@@ -96,7 +106,7 @@ class Generator:
             pred = rng.randint(0, 3)
             dest = rng.choice(DATA_REGS)
             offset = rng.randrange(0, DATA_BYTES, 4)
-            return (f"{{ {self.compare(pred)} ; {self.condition(pred, True)} "
+            return (f"{{ {self.producer(pred)} ; {self.condition(pred, True)} "
                     f"memw r{dest}, [r{base}+{min(offset, 124)}] }}")
         dests = rng.sample(PAIR_REGS, rng.randint(1, 2))
         items = [self.access(dest, rng.random() < 0.45, base) for dest in dests]
@@ -124,7 +134,7 @@ class Generator:
             elif choice < 0.9:
                 target = self.label(tid)
                 pred = rng.randint(0, 3)
-                lines.append(f"  {{ {self.compare(pred)} ; {self.condition(pred, True)} jump {target} }}")
+                lines.append(f"  {{ {self.producer(pred)} ; {self.condition(pred, True)} jump {target} }}")
                 for _ in range(rng.randint(1, 2)):
                     lines.append("  " + self.alu_packet())
                 lines.append(f"{target}:")

@@ -329,6 +329,11 @@ static int is_compare(const insn_t *in) {
          (in->kind == K_FLOW && in->op == FL_CMPJ);
 }
 
+/* predicate writers that carry a condition field */
+static int writes_pred_cond(const insn_t *in) {
+  return in->kind == K_ALU && ((in->op >= 14 && in->op <= 16) || (in->op >= 20 && in->op <= 23));
+}
+
 static int can_saturate(const insn_t *in) {
   if (in->kind != K_XU) return 0;
   switch (in->op) {
@@ -462,10 +467,11 @@ void check_packet(packet_t *pkt) {
   if (saturating && seen[RES_CR + CR_USR]) pkt->illegal = 1;
   if (memops && mem > 1) pkt->illegal = 1;
 
-  /* .new needs a compare of the same packet */
+  /* .new needs a compare of the same packet, and no predicate writer may use one */
   for (int i = 0; i < pkt->count; i++) {
     const insn_t *in = &pkt->insn[i];
     int uses_cond = (in->cond & 0x10) || (in->kind == K_ALU && in->op == 17);
     if (uses_cond && (in->cond & 4) && !produced[in->cond & 3]) pkt->illegal = 1;
+    if (writes_pred_cond(in) && (in->cond & 0x10) && (in->cond & 4)) pkt->illegal = 1;
   }
 }

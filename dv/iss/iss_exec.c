@@ -571,27 +571,22 @@ int step_thread(machine_t *m, int tid, FILE *log) {
   memset(&c, 0, sizeof(c));
   ctx_t x = {.m = m, .tid = tid, .old = &old, .now = t, .c = &c};
 
-  /* .new values: unconditional compares first, then conditional ones */
+  /* .new values, each from its producer when that is enabled by a predicate before the packet */
   memcpy(x.newp, old.p, sizeof(x.newp));
-  for (int pass = 0; pass < 2; pass++) {
-    for (int i = 0; i < pkt.count; i++) {
-      const insn_t *in = &pkt.insn[i];
-      int conditional = (in->cond & 0x10) != 0;
-      if (conditional != pass) continue;
-      if (pass && !cond_holds(&x, in->cond, 0)) continue;
-      int p = -1, result = 0;
-      if (in->kind == K_ALU && in->op >= 14 && in->op <= 16) {
-        p = in->rd & 3;
-        result = compare(in->op - 14, old.r[in->rs], old.r[in->rt]);
-      } else if (in->kind == K_ALUI && in->op >= 4 && in->op <= 6) {
-        p = in->rd & 3;
-        result = compare(in->op - 4, old.r[in->rs], (uint32_t)in->imm);
-      } else if (in->kind == K_FLOW && in->op == FL_CMPJ) {
-        p = in->rd;
-        result = compare(in->aux, old.r[in->rs], old.r[in->rt]);
-      }
-      if (p >= 0) x.newp[p] = result ? 0xFF : 0x00;
+  for (int i = 0; i < pkt.count; i++) {
+    const insn_t *in = &pkt.insn[i];
+    int p = -1, result = 0;
+    if (in->kind == K_ALU && in->op >= 14 && in->op <= 16) {
+      p = in->rd & 3;
+      result = compare(in->op - 14, old.r[in->rs], old.r[in->rt]);
+    } else if (in->kind == K_ALUI && in->op >= 4 && in->op <= 6) {
+      p = in->rd & 3;
+      result = compare(in->op - 4, old.r[in->rs], (uint32_t)in->imm);
+    } else if (in->kind == K_FLOW && in->op == FL_CMPJ) {
+      p = in->rd;
+      result = compare(in->aux, old.r[in->rs], old.r[in->rt]);
     }
+    if (p >= 0 && cond_holds(&x, in->cond & ~4, 0)) x.newp[p] = result ? 0xFF : 0x00;
   }
 
   /* faults in priority order */
