@@ -672,6 +672,16 @@ module tb_eel_core
     end
   endtask
 
+  task automatic check_locks_free();
+    if (u_checks.open_locks() != 0) tb_error("a lock-read answered OK still owes its write-unlock");
+    for (int b = 0; b < NumBanks; b++) begin
+      if (u_dmem.lock_valid[b]) begin
+        tb_error($sformatf("bank %0d is still locked by T%0d at the end of the run", b,
+                           u_dmem.lock_owner[b]));
+      end
+    end
+  endtask
+
   task automatic report_counters();
     logic [31:0] low;
     logic [31:0] high;
@@ -797,6 +807,7 @@ module tb_eel_core
     if (error_count == 0) begin
       repeat (DrainCycles) @(posedge clk);
       report_counters();
+      check_locks_free();
     end
     passed   = error_count == 0;
     finished = 1;

@@ -167,6 +167,120 @@ module tb_port_checks
     else tb_error($sformatf("ports: data port %0d response missing", p));
   end
 
+  // requests of the last two cycles, to name the thread of each response
+  dmem_req_t [NumPorts-1:0] req_stage1_q;
+  dmem_req_t [NumPorts-1:0] req_stage2_q;
+
+  logic [MaxThreads-1:0] thread_req;
+  logic [MaxThreads-1:0] thread_failed;
+  logic [MaxThreads-1:0] thread_fault_record;
+  logic [MaxThreads-1:0] failed_q1;
+  logic [MaxThreads-1:0] failed_q2;
+  logic [MaxThreads-1:0] fault_record_q;
+
+  always_comb begin
+    thread_req = '0;
+    thread_failed = '0;
+    thread_fault_record = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (dmem_req_i[p].valid) thread_req[dmem_req_i[p].tid] = 1'b1;
+      if (req_stage2_q[p].valid && dmem_rsp_i[p].valid && dmem_rsp_i[p].code != RSP_OK) begin
+        thread_failed[req_stage2_q[p].tid] = 1'b1;
+      end
+    end
+    if (trace_i.valid && trace_i.exc && !trace_i.cause[7]) begin
+      thread_fault_record[trace_i.tid] = 1'b1;
+    end
+  end
+
+  // lock-reads answered OK, due for their write-unlock two cycles later
+  typedef struct packed {
+    logic        valid;
+    tid_t        tid;
+    logic [31:0] addr;
+  } lock_grant_t;
+
+  lock_grant_t grant;
+  lock_grant_t grant_q1;
+  lock_grant_t grant_q2;
+  logic        unlock_seen;
+  logic        unlock_matched;
+
+  always_comb begin
+    grant = '0;
+    unlock_seen = 1'b0;
+    unlock_matched = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (req_stage2_q[p].valid && req_stage2_q[p].lock && dmem_rsp_i[p].valid &&
+          dmem_rsp_i[p].code == RSP_OK) begin
+        grant.valid = 1'b1;
+        grant.tid   = req_stage2_q[p].tid;
+        grant.addr  = req_stage2_q[p].addr;
+      end
+      if (dmem_req_i[p].valid && dmem_req_i[p].unlock) begin
+        unlock_seen = 1'b1;
+        if (grant_q2.valid && dmem_req_i[p].tid == grant_q2.tid &&
+            dmem_req_i[p].addr == grant_q2.addr) begin
+          unlock_matched = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_stage1_q   <= '0;
+      req_stage2_q   <= '0;
+      failed_q1      <= '0;
+      failed_q2      <= '0;
+      fault_record_q <= '0;
+      grant_q1       <= '0;
+      grant_q2       <= '0;
+    end else begin
+      req_stage1_q   <= dmem_req_i;
+      req_stage2_q   <= req_stage1_q;
+      failed_q1      <= thread_failed;
+      failed_q2      <= failed_q1;
+      fault_record_q <= thread_fault_record;
+      grant_q1       <= grant;
+      grant_q2       <= grant_q1;
+    end
+  end
+
+  // grants still owed a write-unlock, for the end of a run
+  function automatic int unsigned open_locks();
+    return int'(grant_q1.valid) + int'(grant_q2.valid);
+  endfunction
+
+  // A RETRY or ERROR answer is seen in W of its packet, and a fault record in the cycle
+  // after W. Every younger packet of the thread is then removed, so the thread can send
+  // nothing in the next two cycles. A request there belongs to a removed packet, such as
+  // a memop lock-read that would leave its bank locked.
+  for (genvar t = 0; t < MaxThreads; t++) begin : g_removed
+    no_request_after_retry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     failed_q1[t] || failed_q2[t] |-> !thread_req[t])
+    else tb_error($sformatf("ports: T%0d data request within two cycles of its RETRY or ERROR", t));
+
+    no_request_after_fault :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     thread_fault_record[t] || fault_record_q[t] |-> !thread_req[t])
+    else tb_error($sformatf("ports: T%0d data request beside or after its exception record", t));
+  end
+
+  lock_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_q2.valid |-> unlock_matched)
+  else
+    tb_error($sformatf(
+             "ports: T%0d lock-read of %08h answered OK without its write-unlock four cycles later",
+             grant_q2.tid,
+             grant_q2.addr
+             ));
+
+  unlock_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unlock_seen |-> unlock_matched)
+  else tb_error("ports: write-unlock without a lock-read answered OK four cycles earlier");
+
   // axi responses
   logic [31:0] aw_count_q;
   logic [31:0] w_count_q;
