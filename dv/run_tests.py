@@ -337,6 +337,43 @@ def abandon_problems(timed_log, packets):
     return []
 
 
+# cycle checks that follow from the scheduling rules alone, so they are made only in runs
+# without injected retries, spurious wakes, resets or control traffic
+def timing_problems(config, config_run, timed_log):
+    if (config_run.dretry or config_run.iretry or config_run.swake or config_run.reset_at
+            or config_run.extra):
+        return []
+    records, events = read_timed(timed_log)
+    problems = []
+    if config.get("issue_gap"):
+        first, second, gap0, gap1 = (parse_number(item) for item in config["issue_gap"].split(":"))
+        want = gap1 if config_run.mode else gap0
+        last = {}
+        gaps = []
+        for cycle, tid, pc, exc in records:
+            if pc == second and not exc and last.get(tid, (None, 0))[0] == first:
+                gaps.append(cycle - last[tid][1])
+            last[tid] = (None if exc else pc, cycle)
+        if not gaps:
+            problems.append(f"issue_gap: no record of {second:08x} right after {first:08x}")
+        elif any(gap != want for gap in gaps):
+            problems.append(f"issue_gap: records {want} cycles apart expected, seen {gaps}")
+    for item in [item for item in config.get("progress", "").split(",") if item.strip()]:
+        tid, pc, limit, retries = (parse_number(field) for field in item.split(":"))
+        times = [cycle for cycle, thread, where, exc in records
+                 if thread == tid and where == pc and not exc]
+        if len(times) < 2:
+            problems.append(f"progress: fewer than two records of T{tid} at {pc:08x}")
+            continue
+        worst = max(later - earlier for earlier, later in zip(times, times[1:]))
+        most = max(sum(1 for cycle, thread in events if thread == tid and earlier < cycle <= later)
+                   for earlier, later in zip(times, times[1:]))
+        if worst > limit or most > retries:
+            problems.append(f"progress: T{tid} at {pc:08x} took up to {worst} cycles and "
+                            f"{most} retries per iteration, bound {limit} and {retries}")
+    return problems
+
+
 def kernel_check(log, image):
     code, text = run([sys.executable, str(KERNEL_CHECK), str(log), str(image)])
     if code == 0:
@@ -498,6 +535,7 @@ def run_case(case, runs, tb_bin, iss_bin):
             problems += check_words(image, log_text, words)
         if abandoned:
             problems += abandon_problems(timed_log, abandoned)
+        problems += timing_problems(config, config_run, timed_log)
         cycles = verdict.split("cycles=")[-1] if "cycles=" in verdict else "?"
         if problems:
             results.append((case.stem, label, False, "; ".join(problems)))

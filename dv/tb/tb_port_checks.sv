@@ -247,6 +247,13 @@ module tb_port_checks
     end
   end
 
+  int unsigned grants_released;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) grants_released <= 0;
+    else if (grant_q2.valid && unlock_matched) grants_released <= grants_released + 1;
+  end
+
   // grants still owed a write-unlock, for the end of a run
   function automatic int unsigned open_locks();
     return int'(grant_q1.valid) + int'(grant_q2.valid);
