@@ -707,7 +707,8 @@ module tb_eel_core
     $display("TB INFO dmem random_retries=%0d errors=%0d merged_reads=%0d wakes=%0d",
              u_dmem.stat_random_retries, u_dmem.stat_errors, u_dmem.stat_merged_reads,
              u_dmem.stat_wakes);
-    $display("TB INFO locks released=%0d", u_checks.grants_released);
+    $display("TB INFO locks released=%0d quiet cycles checked=%0d", u_checks.grants_released,
+             u_checks.quiet_cycles);
     $display("TB INFO imem requests=%0d retries=%0d errors=%0d vector_retries=%0d",
              u_imem.stat_requests, u_imem.stat_retries, u_imem.stat_errors,
              u_imem.stat_line_retries);

@@ -247,11 +247,20 @@ module tb_port_checks
     end
   end
 
+  // how often the checks below had something to check
   int unsigned grants_released;
+  int unsigned quiet_cycles;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) grants_released <= 0;
-    else if (grant_q2.valid && unlock_matched) grants_released <= grants_released + 1;
+    if (!rst_ni) begin
+      grants_released <= 0;
+      quiet_cycles <= 0;
+    end else begin
+      if (grant_q2.valid && unlock_matched) grants_released <= grants_released + 1;
+      if ((failed_q1 | failed_q2 | thread_fault_record | fault_record_q) != '0) begin
+        quiet_cycles <= quiet_cycles + 1;
+      end
+    end
   end
 
   // grants still owed a write-unlock, for the end of a run
