@@ -108,7 +108,12 @@ IRQ_RUNS = [Run(0, 51, 10, 10, 2, extra=IRQ_EXTRA), Run(1, 52, 10, 10, 2, extra=
 IRQ_TARGET = 12
 # cycles from the issue of a packet in S to its trace record, the cycle after its W
 ISSUE_TO_RECORD = 6
-MEASURE_CASES = (MAC_CASE, DYN_CASE, RESV_CASE, IRQ_CASE)
+FAIR_CASE = "m_fetch_fair"
+FAIR_EXTRA = ("+note_fetch=1",)
+FAIR_RUNS = [Run(0, 71, 0, 30, 0, extra=FAIR_EXTRA), Run(1, 72, 0, 30, 0, extra=FAIR_EXTRA)]
+MEASURE_CASES = (MAC_CASE, DYN_CASE, RESV_CASE, IRQ_CASE, FAIR_CASE)
+# measurements without a bound in the specification
+UNBOUNDED = ("fetch_fairness",)
 
 # halt and restart, and mode and reservation changes, in mid-traffic
 CONTROL_RUNS = [
@@ -731,6 +736,49 @@ def measure_irq(items):
     return str(worst), how, worst <= IRQ_TARGET
 
 
+FETCH_RE = re.compile(r"(\d+) fetch T(\d+)$")
+
+
+# longest wait of each thread between its records and between its fetch requests, from its
+# first to its last record
+def fairness_gaps(item):
+    records, _ = read_timed(item.timed_log)
+    fetches = []
+    for row in Path(item.timed_log).read_text().splitlines():
+        match = FETCH_RE.match(row)
+        if match:
+            fetches.append((int(match.group(1)), int(match.group(2))))
+    gaps = {}
+    for tid in sorted({thread for _, thread, _, _ in records}):
+        times = [cycle for cycle, thread, _, _ in records if thread == tid]
+        asks = [cycle for cycle, thread in fetches if thread == tid and times[0] <= cycle <= times[-1]]
+        issue = max((b - a for a, b in zip(times, times[1:])), default=0)
+        fetch = max((b - a for a, b in zip(asks, asks[1:])), default=0)
+        gaps[tid] = (issue, fetch)
+    return gaps
+
+
+def measure_fairness(items):
+    worst_issue = 0
+    worst_fetch = 0
+    counts = []
+    for item in sorted(items, key=lambda entry: entry.run.mode):
+        gaps = fairness_gaps(item)
+        if len(gaps) != 4:
+            return None, f"{len(gaps)} threads ran in mode {item.run.mode}, four are needed", False
+        worst_issue = max(worst_issue, max(issue for issue, _ in gaps.values()))
+        worst_fetch = max(worst_fetch, max(fetch for _, fetch in gaps.values()))
+        counts.append(f"mode {item.run.mode}: " + ", ".join(
+            f"T{tid} {issue}/{fetch}" for tid, (issue, fetch) in sorted(gaps.items())))
+    if len(counts) != 2:
+        return None, "a run of each mode is needed", False
+    how = (f"{FAIR_CASE}, four threads, 30% fetch retries, longest cycles of each thread between "
+           f"consecutive records and between consecutive fetch requests (issue/fetch); no bound "
+           f"is stated in the specification, so the figure is reported and not checked; "
+           + "; ".join(counts))
+    return f"{worst_issue}/{worst_fetch}", how, True
+
+
 def measure(finished):
     rows = []
     lines = []
@@ -744,11 +792,13 @@ def measure(finished):
         ("dynamic_speedup", lambda: measure_dynamic(pick(DYN_CASE, DYN_RUNS))),
         ("reservation_interval", lambda: measure_reserved(pick(RESV_CASE, RESV_RUNS))),
         ("irq_latency", lambda: measure_irq(pick(IRQ_CASE, IRQ_RUNS))),
+        ("fetch_fairness", lambda: measure_fairness(pick(FAIR_CASE, FAIR_RUNS))),
     ]
     for name, plan in plans:
         value, how, passed = plan()
         lines.append(f"RESULT {name} {value if value is not None else 'none'} ({how})")
-        rows.append((f"measure_{name}", "target", passed, value if value is not None else how))
+        kind = "report" if name in UNBOUNDED else "target"
+        rows.append((f"measure_{name}", kind, passed, value if value is not None else how))
     return rows, lines
 
 
@@ -805,6 +855,8 @@ def case_runs(name, quick, measure_only):
             runs += RESV_RUNS
         if name == IRQ_CASE:
             runs += IRQ_RUNS
+        if name == FAIR_CASE:
+            runs += FAIR_RUNS
         return runs
     if quick:
         return list(QUICK_RUNS)
@@ -819,6 +871,8 @@ def case_runs(name, quick, measure_only):
         runs += RESV_RUNS
     if name == IRQ_CASE:
         runs += IRQ_RUNS
+    if name == FAIR_CASE:
+        runs += FAIR_RUNS
     return runs
 
 

@@ -102,6 +102,7 @@ module tb_eel_core
   bit                           reset_on_lock = 0;
   string                        control_test = "";
   int unsigned                  vec_retry = 0;
+  bit                           note_fetch = 0;
   logic        [          31:0] vector_addr = '1;
   int                           step_thread = -1;
   int unsigned                  step_count = 0;
@@ -288,6 +289,11 @@ module tb_eel_core
       req_stage1_q <= dmem_req;
       req_stage2_q <= req_stage1_q;
     end
+  end
+
+  // fetch requests in the timed log, for the fairness measurement
+  always @(posedge clk) begin
+    if (note_fetch && rst_n && imem_req.valid) u_trace.note($sformatf("fetch T%0d", imem_req.tid));
   end
 
   // line rises in the timed log, for the latency measurement
@@ -743,6 +749,7 @@ module tb_eel_core
     void'($value$plusargs("ctl=%s", control_test));
     void'($value$plusargs("irq_jitter=%d", u_irq.jitter));
     void'($value$plusargs("vec_retry=%d", vec_retry));
+    void'($value$plusargs("note_fetch=%d", note_fetch));
     if ($value$plusargs("iss_records=%s", text)) begin
       void'($sscanf(text, "%d,%d,%d,%d", iss_records[0], iss_records[1], iss_records[2],
                     iss_records[3]));
