@@ -102,6 +102,7 @@ module tb_eel_core
   bit                           reset_on_lock = 0;
   string                        control_test = "";
   int unsigned                  vec_retry = 0;
+  bit                           note_fetch = 0;
   logic        [          31:0] vector_addr = '1;
   int                           step_thread = -1;
   int unsigned                  step_count = 0;
@@ -288,6 +289,11 @@ module tb_eel_core
       req_stage1_q <= dmem_req;
       req_stage2_q <= req_stage1_q;
     end
+  end
+
+  // fetch requests in the timed log, for the fairness measurement
+  always @(posedge clk) begin
+    if (note_fetch && rst_n && imem_req.valid) u_trace.note($sformatf("fetch T%0d", imem_req.tid));
   end
 
   // line rises in the timed log, for the latency measurement
@@ -672,6 +678,16 @@ module tb_eel_core
     end
   endtask
 
+  task automatic check_locks_free();
+    if (u_checks.open_locks() != 0) tb_error("a lock-read answered OK still owes its write-unlock");
+    for (int b = 0; b < NumBanks; b++) begin
+      if (u_dmem.lock_valid[b]) begin
+        tb_error($sformatf("bank %0d is still locked by T%0d at the end of the run", b,
+                           u_dmem.lock_owner[b]));
+      end
+    end
+  endtask
+
   task automatic report_counters();
     logic [31:0] low;
     logic [31:0] high;
@@ -697,6 +713,8 @@ module tb_eel_core
     $display("TB INFO dmem random_retries=%0d errors=%0d merged_reads=%0d wakes=%0d",
              u_dmem.stat_random_retries, u_dmem.stat_errors, u_dmem.stat_merged_reads,
              u_dmem.stat_wakes);
+    $display("TB INFO locks released=%0d quiet cycles checked=%0d", u_checks.grants_released,
+             u_checks.quiet_cycles);
     $display("TB INFO imem requests=%0d retries=%0d errors=%0d vector_retries=%0d",
              u_imem.stat_requests, u_imem.stat_retries, u_imem.stat_errors,
              u_imem.stat_line_retries);
@@ -731,6 +749,7 @@ module tb_eel_core
     void'($value$plusargs("ctl=%s", control_test));
     void'($value$plusargs("irq_jitter=%d", u_irq.jitter));
     void'($value$plusargs("vec_retry=%d", vec_retry));
+    void'($value$plusargs("note_fetch=%d", note_fetch));
     if ($value$plusargs("iss_records=%s", text)) begin
       void'($sscanf(text, "%d,%d,%d,%d", iss_records[0], iss_records[1], iss_records[2],
                     iss_records[3]));
@@ -797,6 +816,7 @@ module tb_eel_core
     if (error_count == 0) begin
       repeat (DrainCycles) @(posedge clk);
       report_counters();
+      check_locks_free();
     end
     passed   = error_count == 0;
     finished = 1;
