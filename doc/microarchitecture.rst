@@ -146,30 +146,135 @@ that record. A committed ``is_wait`` packet moves the thread to WAITING.
 Fetch and decode
 ----------------
 
-``eel_fetch`` keeps a queue per thread, requests 16-byte lines, finds packet
-boundaries across lines, expands duplexes, decodes the packet into slot
-micro-ops (``uop_t``) and the scoreboard summary of ``pkt_t``, and presents one
-decoded head packet per thread. ``pop_valid_i`` removes the head of thread
+``eel_fetch`` requests 16-byte lines for each thread, finds packet boundaries
+across lines, pre-decodes each packet as it enters the thread's queue, and
+presents one pre-decoded head packet per thread (``head_pkt_o``, type
+``ppkt_t``). The opcode decode runs later, in R, on the packet that
+``eel_sched`` has selected. ``pop_valid_i`` removes the head of thread
 ``pop_tid_i``. A redirect flushes the thread and restarts it at the given
 address with the given loop state, and wins over a pop of the same thread in
 the same cycle.
 
-Illegal packets and fetch errors are not dropped: they are presented as head
+Each thread has a window of four line slots, a copy of the two lines at the
+start of its most recent loop, and a queue of two pre-decoded packets. A
+thread is ready for decode when its next packet is complete in the window, no
+loop-end hold applies, and its queue has room. The room is counted from
+registers only (queue entries plus a packet of the thread in the pre-decode
+register), so the late pop from ``eel_sched`` never reaches the decode
+arbiter, at the cost of one cycle before a freed entry is refilled.
+
+Every cycle the decode arbiter moves the words, addresses and loop marks of
+one ready thread into the pre-decode register. In the next cycle the
+pre-decoder, which the threads share, writes the ``ppkt_t`` into that thread's
+queue. A redirect of the thread in that cycle drops it.
+
+Pre-decoded packets
+~~~~~~~~~~~~~~~~~~~
+
+The pre-decoder assigns the words to slots (the last word goes to D1, a
+duplex fills D0 and D1 with its two subinstructions), extracts the register
+read operands of every slot, applies every illegal-packet rule of the ISA and
+builds the scheduling summary. It contains the same slot decoder as the R
+decoder, of which it uses only the operand and summary outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Contents
+   * - ``slot[s].valid``, ``sub``
+     - The slot holds an instruction. ``sub`` marks a duplex subinstruction.
+   * - ``slot[s].word``
+     - The instruction word, or the 14-bit subinstruction in bits 13:0.
+   * - ``slot[s].a``, ``b``, ``c``
+     - Register read operands, as defined for ``uop_t``.
+   * - ``pc``, ``seq_pc``, ``next_pc``, ``loop_end``, ``loop_back``
+     - Addresses and loop prediction of the packet.
+   * - ``illegal``, ``fetch_err``
+     - Fault of the packet. A faulting packet has no valid slot and an empty
+       summary.
+   * - ``rd_mask`` to ``is_trap``
+     - Scheduling summary, with the meanings it has in ``pkt_t``.
+   * - ``mwr``, ``dbg``, ``irq`` and the ``dbg_`` fields
+     - Set only in micro-ops made by ``eel_sched``.
+
+Illegal packets and fetch errors are not dropped. They are presented as head
 packets with ``illegal`` or ``fetch_err`` set, and raise their exception in W.
 
-The decoder predicts hardware-loop back edges with its own copy of the loop
+``.new`` predicates are one level deep. An instruction that writes a
+predicate (a compare, a vector compare, predicate logic, compare-and-jump or a
+tfrcr to PREDS) may be conditional on a predicate as it was before the packet, but not on a
+``.new`` predicate, and the pre-decoder marks such a packet illegal. The
+producer's enable therefore depends only on predicates read in R.
+
+R-stage decode
+~~~~~~~~~~~~~~
+
+S holds only the scoreboard over the summary, the thread arbitration and the
+selection of one thread's ``ppkt_t``, which ``eel_sched`` registers as the
+R-stage packet (``r_pkt_i`` of ``eel_fetch``). The R decoder of ``eel_fetch``
+turns it into the ``pkt_t`` that ``eel_regfile``, both ``eel_xu``, both
+``eel_du`` and ``eel_flow`` receive (``r_pkt_o``). It is combinational and runs
+beside the register read. Four slot decoders produce the operation,
+immediates, addressing mode and condition of each slot. The read operands
+are passed through unchanged, so the register read selects come from the
+R-stage register. The header and summary are passed through as well.
+
+The micro-ops made by ``eel_sched`` are decoded as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - Decoded packet
+   * - ``dbg``
+     - The access in X0 with the data of ``slot[0].word`` in ``imm``. A
+       general register write is a movi. Any other write is a tfrcr with
+       ``b_imm`` set, writing the register id of M0, M1, CS0 or CS1 and no
+       register for other control registers. A read is a tfrrc of the named
+       control register, or of M0 with the general register read through
+       ``slot[0].a``.
+   * - ``irq``
+     - No operation, with the line of ``slot[0].word[4:0]`` in
+       ``uop[0].imm[4:0]``.
+   * - ``mwr``
+     - The memop slot decoded as usual, with ``mwr`` kept.
+
+The slot words of a ``dbg`` or ``irq`` micro-op are data and are not decoded.
+
+Loop prediction
+~~~~~~~~~~~~~~~
+
+The front end predicts hardware-loop back edges with its own copy of the loop
 registers. ``next_pc`` is the address of the next packet it will present. A
 loop setup from a register, or a tfrcr to SAn or LCn, sends the value from E2
-through ``loop_upd_i``, and the decoder holds a loop-end packet of that level
+through ``loop_upd_i``, and the thread holds a loop-end packet of that level
 until it arrives. ``eel_flow`` checks every ``next_pc`` against the true next
 address in E1 and redirects when they differ.
 
-Each thread keeps a copy of the two lines at the start of its most recent
-loop, so a back edge refills the line window at once and requests only the
-lines after them. While a loop's speculative count is above 1, no line past
-the line holding its loop-end packet is requested. The copy is dropped while
-the thread is halted, because code may only be replaced then. A loop-0 body of
-up to two lines is served from the queue without fetching at all.
+A back edge refills the line window at once from the loop-start copy and
+requests only the lines after it. While a loop's speculative count is above
+1, no line past the line holding its loop-end packet is requested. The copy is
+dropped while the thread is halted, because code may only be replaced then. A
+loop-0 body of up to two lines is served from the window without fetching at
+all.
+
+Fairness
+~~~~~~~~
+
+The fetch port and the decode arbiter follow the same rule. A vector line of
+the reserved thread goes first, then the reserved thread when reservation is
+enabled, then the other threads in a rotating order that starts after the
+thread last served in that order. A grant to the reserved thread by its
+priority does not move the rotating pointer.
+
+A thread that keeps asking (``req_want`` for a line, ``ready`` for a decode)
+is served before the rotating order has served other threads more than three
+times (MaxThreads - 1). The assertions ``FeFetchFair`` and ``FeDecodeFair``
+check this bound in every simulation that contains ``eel_fetch``, and the
+cover points ``FeFetchPassed`` and ``FeDecodePassed`` record a thread served
+after two passes. The bound counts grants, not cycles, because the reserved
+thread and the vector line may take cycles in between.
 
 Register file and bypass
 ------------------------
