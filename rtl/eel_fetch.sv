@@ -79,6 +79,8 @@ module eel_fetch
   logic    [MaxThreads-1:0]                     next_v_q;
   ppkt_t   [MaxThreads-1:0]                     head_q;
   ppkt_t   [MaxThreads-1:0]                     next_q;
+  logic    [MaxThreads-1:0][           2:0]     head_words_q;
+  logic    [MaxThreads-1:0][           2:0]     next_words_q;
 
   // interrupt vector buffer of the reserved thread
   logic                                         vb_stale;
@@ -345,6 +347,17 @@ module eel_fetch
 
   assign dec_wr = s2_valid_q && !s2_vec_q && !restart[s2_tid_q];
 
+  // The queues keep the word count instead of seq_pc, and next_pc is the
+  // address of the thread's following packet, found in the queue, the
+  // pre-decode register or the front end.
+  ppkt_t queue_pkt;
+
+  always_comb begin
+    queue_pkt = dec_pkt;
+    queue_pkt.seq_pc = '0;
+    queue_pkt.next_pc = '0;
+  end
+
   for (genvar t = 0; t < MaxThreads; t++) begin : g_buf
     logic wr;
     assign wr = dec_wr && s2_tid_q == tid_t'(t);
@@ -353,8 +366,10 @@ module eel_fetch
       if (!rst_ni) begin
         head_v_q[t] <= 1'b0;
         next_v_q[t] <= 1'b0;
-        head_q[t]   <= '0;
-        next_q[t]   <= '0;
+        head_q[t] <= '0;
+        next_q[t] <= '0;
+        head_words_q[t] <= '0;
+        next_words_q[t] <= '0;
       end else if (restart[t]) begin
         head_v_q[t] <= 1'b0;
         next_v_q[t] <= 1'b0;
@@ -364,22 +379,33 @@ module eel_fetch
         })
           2'b00: begin
             head_v_q[t] <= wr;
-            if (wr) head_q[t] <= dec_pkt;
+            if (wr) begin
+              head_q[t] <= queue_pkt;
+              head_words_q[t] <= s2_nwords_q;
+            end
           end
           2'b10: begin
             if (pop_hit[t]) begin
               head_v_q[t] <= wr;
-              if (wr) head_q[t] <= dec_pkt;
+              if (wr) begin
+                head_q[t] <= queue_pkt;
+                head_words_q[t] <= s2_nwords_q;
+              end
             end else if (wr) begin
               next_v_q[t] <= 1'b1;
-              next_q[t]   <= dec_pkt;
+              next_q[t] <= queue_pkt;
+              next_words_q[t] <= s2_nwords_q;
             end
           end
           default: begin
             if (pop_hit[t]) begin
-              head_q[t]   <= next_q[t];
+              head_q[t] <= next_q[t];
+              head_words_q[t] <= next_words_q[t];
               next_v_q[t] <= wr;
-              if (wr) next_q[t] <= dec_pkt;
+              if (wr) begin
+                next_q[t] <= queue_pkt;
+                next_words_q[t] <= s2_nwords_q;
+              end
             end
           end
         endcase
@@ -387,10 +413,20 @@ module eel_fetch
     end
   end
 
+  // head packets
+  logic [MaxThreads-1:0][31:0] follow_pc;
+
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
+      if (next_v_q[t]) follow_pc[t] = next_q[t].pc;
+      else if (s2_valid_q && !s2_vec_q && s2_tid_q == tid_t'(t)) follow_pc[t] = s2_pc_q;
+      else follow_pc[t] = t_pc[t];
+
       head_valid_o[t] = vec_sel_i[t] ? vec_ready_o && vb_tid_q == tid_t'(t) : head_v_q[t];
-      head_pkt_o[t]   = vec_sel_i[t] ? vb_pkt_q : head_q[t];
+      head_pkt_o[t] = head_q[t];
+      head_pkt_o[t].seq_pc = head_q[t].pc + {27'd0, head_words_q[t], 2'b00};
+      head_pkt_o[t].next_pc = follow_pc[t];
+      if (vec_sel_i[t]) head_pkt_o[t] = vb_pkt_q;
     end
   end
 
