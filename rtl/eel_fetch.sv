@@ -81,6 +81,8 @@ module eel_fetch
   ppkt_t   [MaxThreads-1:0]                     next_q;
   logic    [MaxThreads-1:0][           2:0]     head_words_q;
   logic    [MaxThreads-1:0][           2:0]     next_words_q;
+  logic    [MaxThreads-1:0][           1:0]     head_low_q;
+  logic    [MaxThreads-1:0][           1:0]     next_low_q;
 
   // interrupt vector buffer of the reserved thread
   logic                                         vb_stale;
@@ -111,8 +113,8 @@ module eel_fetch
   logic                                         s2_bad_parse_q;
   logic                                         s2_fetch_err_q;
   logic    [          31:0]                     s2_pc_q;
-  logic    [          31:0]                     s2_seq_pc_q;
-  logic    [          31:0]                     s2_next_pc_q;
+  logic    [          31:0]                     s2_seq_pc;
+  logic    [           1:0]                     s2_next_low_q;
   logic    [           1:0]                     s2_loop_end_q;
   logic    [           1:0]                     s2_loop_back_q;
 
@@ -134,8 +136,7 @@ module eel_fetch
   logic    [MaxThreads-1:0]                     t_bad_parse;
   logic    [MaxThreads-1:0]                     t_fetch_err;
   logic    [MaxThreads-1:0][        31:0]       t_pc;
-  logic    [MaxThreads-1:0][        31:0]       t_seq_pc;
-  logic    [MaxThreads-1:0][        31:0]       t_next_pc;
+  logic    [MaxThreads-1:0][         1:0]       t_next_low;
   logic    [MaxThreads-1:0][         1:0]       t_loop_end;
   logic    [MaxThreads-1:0][         1:0]       t_loop_back;
 
@@ -204,8 +205,7 @@ module eel_fetch
           .bad_parse_o(t_bad_parse[t]),
           .fetch_err_o(t_fetch_err[t]),
           .pc_o(t_pc[t]),
-          .seq_pc_o(t_seq_pc[t]),
-          .next_pc_o(t_next_pc[t]),
+          .next_low_o(t_next_low[t]),
           .loop_end_o(t_loop_end[t]),
           .loop_back_o(t_loop_back[t])
       );
@@ -222,8 +222,7 @@ module eel_fetch
       assign t_bad_parse[t] = 1'b0;
       assign t_fetch_err[t] = 1'b0;
       assign t_pc[t] = '0;
-      assign t_seq_pc[t] = '0;
-      assign t_next_pc[t] = '0;
+      assign t_next_low[t] = '0;
       assign t_loop_end[t] = '0;
       assign t_loop_back[t] = '0;
     end
@@ -291,10 +290,9 @@ module eel_fetch
       s2_bad_parse_q <= 1'b0;
       s2_fetch_err_q <= 1'b0;
       s2_pc_q <= '0;
-      s2_seq_pc_q <= '0;
-      s2_next_pc_q <= '0;
       s2_loop_end_q <= '0;
       s2_loop_back_q <= '0;
+      s2_next_low_q <= '0;
     end else begin
       s2_valid_q <= take_any || vb_dec;
       s2_vec_q <= vb_dec;
@@ -305,10 +303,9 @@ module eel_fetch
         s2_bad_parse_q <= vb_bad_parse;
         s2_fetch_err_q <= vb_err_q;
         s2_pc_q <= vb_addr_q;
-        s2_seq_pc_q <= vb_addr_q + {27'd0, vb_nwords, 2'b00};
-        s2_next_pc_q <= vb_addr_q + {27'd0, vb_nwords, 2'b00};
         s2_loop_end_q <= vb_marks;
         s2_loop_back_q <= '0;
+        s2_next_low_q <= '0;
       end else if (take_any) begin
         if (take_rotate) dec_rr_q <= take_tid + tid_t'(1);
         s2_tid_q <= take_tid;
@@ -317,15 +314,18 @@ module eel_fetch
         s2_bad_parse_q <= t_bad_parse[take_tid];
         s2_fetch_err_q <= t_fetch_err[take_tid];
         s2_pc_q <= t_pc[take_tid];
-        s2_seq_pc_q <= t_seq_pc[take_tid];
-        s2_next_pc_q <= t_next_pc[take_tid];
         s2_loop_end_q <= t_loop_end[take_tid];
         s2_loop_back_q <= t_loop_back[take_tid];
+        s2_next_low_q <= t_next_low[take_tid];
       end
     end
   end
 
   // pre-decoder
+  // Only the vector buffer keeps seq_pc and next_pc from here, and its packet
+  // never takes a loop back edge.
+  assign s2_seq_pc = s2_pc_q + {27'd0, s2_nwords_q, 2'b00};
+
   ppkt_t dec_pkt;
   logic  dec_wr;
 
@@ -338,8 +338,8 @@ module eel_fetch
       .bad_parse_i(s2_bad_parse_q),
       .fetch_err_i(s2_fetch_err_q),
       .pc_i(s2_pc_q),
-      .seq_pc_i(s2_seq_pc_q),
-      .next_pc_i(s2_next_pc_q),
+      .seq_pc_i(s2_seq_pc),
+      .next_pc_i(s2_seq_pc),
       .loop_end_i(s2_loop_end_q),
       .loop_back_i(s2_loop_back_q),
       .pkt_o(dec_pkt)
@@ -349,7 +349,8 @@ module eel_fetch
 
   // The queues keep the word count instead of seq_pc, and next_pc is the
   // address of the thread's following packet, found in the queue, the
-  // pre-decode register or the front end.
+  // pre-decode register or the front end. Only the low two bits of next_pc,
+  // which a loop start address may set, are kept per entry.
   ppkt_t queue_pkt;
 
   always_comb begin
@@ -370,6 +371,8 @@ module eel_fetch
         next_q[t] <= '0;
         head_words_q[t] <= '0;
         next_words_q[t] <= '0;
+        head_low_q[t] <= '0;
+        next_low_q[t] <= '0;
       end else if (restart[t]) begin
         head_v_q[t] <= 1'b0;
         next_v_q[t] <= 1'b0;
@@ -382,6 +385,7 @@ module eel_fetch
             if (wr) begin
               head_q[t] <= queue_pkt;
               head_words_q[t] <= s2_nwords_q;
+              head_low_q[t] <= s2_next_low_q;
             end
           end
           2'b10: begin
@@ -390,21 +394,25 @@ module eel_fetch
               if (wr) begin
                 head_q[t] <= queue_pkt;
                 head_words_q[t] <= s2_nwords_q;
+                head_low_q[t] <= s2_next_low_q;
               end
             end else if (wr) begin
               next_v_q[t] <= 1'b1;
               next_q[t] <= queue_pkt;
               next_words_q[t] <= s2_nwords_q;
+              next_low_q[t] <= s2_next_low_q;
             end
           end
           default: begin
             if (pop_hit[t]) begin
               head_q[t] <= next_q[t];
               head_words_q[t] <= next_words_q[t];
+              head_low_q[t] <= next_low_q[t];
               next_v_q[t] <= wr;
               if (wr) begin
                 next_q[t] <= queue_pkt;
                 next_words_q[t] <= s2_nwords_q;
+                next_low_q[t] <= s2_next_low_q;
               end
             end
           end
@@ -425,7 +433,7 @@ module eel_fetch
       head_valid_o[t] = vec_sel_i[t] ? vec_ready_o && vb_tid_q == tid_t'(t) : head_v_q[t];
       head_pkt_o[t] = head_q[t];
       head_pkt_o[t].seq_pc = head_q[t].pc + {27'd0, head_words_q[t], 2'b00};
-      head_pkt_o[t].next_pc = follow_pc[t];
+      head_pkt_o[t].next_pc = {follow_pc[t][31:2], head_low_q[t]};
       if (vec_sel_i[t]) head_pkt_o[t] = vb_pkt_q;
     end
   end

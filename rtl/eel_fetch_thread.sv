@@ -35,8 +35,7 @@ module eel_fetch_thread
     output logic                      bad_parse_o,
     output logic                      fetch_err_o,
     output logic [        31:0]       pc_o,
-    output logic [        31:0]       seq_pc_o,
-    output logic [        31:0]       next_pc_o,
+    output logic [         1:0]       next_low_o,
     output logic [         1:0]       loop_end_o,
     output logic [         1:0]       loop_back_o
 );
@@ -237,8 +236,7 @@ module eel_fetch_thread
   assign bad_parse_o = bad_parse;
   assign fetch_err_o = fetch_err;
   assign pc_o = dpc_q;
-  assign seq_pc_o = seq_pc;
-  assign next_pc_o = next_pc;
+  assign next_low_o = next_pc[1:0];
   assign loop_end_o = marks;
   assign loop_back_o = back;
 
