@@ -198,6 +198,12 @@ decoder, of which it uses only the operand and summary outputs.
    * - ``mwr``, ``dbg``, ``irq`` and the ``dbg_`` fields
      - Set only in micro-ops made by ``eel_sched``.
 
+A queue entry does not store ``seq_pc`` and ``next_pc``. The head packet's
+``seq_pc`` is formed from its ``pc`` and word count, and its ``next_pc`` is the
+address of the thread's following packet (the second queue entry, the
+pre-decode register or the front end), with bits 1:0 kept from the
+prediction because a loop start address may set them.
+
 Illegal packets and fetch errors are not dropped. They are presented as head
 packets with ``illegal`` or ``fetch_err`` set, and raise their exception in W.
 
