@@ -209,9 +209,10 @@ packets with ``illegal`` or ``fetch_err`` set, and raise their exception in W.
 
 ``.new`` predicates are one level deep. An instruction that writes a
 predicate (a compare, a vector compare, predicate logic, compare-and-jump or a
-tfrcr to PREDS) may be conditional on a predicate as it was before the packet, but not on a
-``.new`` predicate, and the pre-decoder marks such a packet illegal. The
-producer's enable therefore depends only on predicates read in R.
+tfrcr to PREDS) may be conditional on a predicate as it was before the
+packet, but not on a ``.new`` predicate, and the pre-decoder marks such a
+packet illegal. The producer's enable therefore depends only on predicates
+read in R.
 
 R-stage decode
 ~~~~~~~~~~~~~~
