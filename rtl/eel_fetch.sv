@@ -123,6 +123,7 @@ module eel_fetch
   logic    [MaxThreads-1:0]                     pop_hit;
   logic    [MaxThreads-1:0]                     vec_pop;
   logic    [MaxThreads-1:0]                     restart;
+  logic    [MaxThreads-1:0]                     line_want;
   logic    [MaxThreads-1:0]                     req_want;
   logic    [MaxThreads-1:0][        31:0]       req_addr;
   logic    [MaxThreads-1:0][   SlotW-1:0]       req_slot;
@@ -188,7 +189,7 @@ module eel_fetch
           .loop_upd_sa_i(loop_upd_i.sa),
           .loop_upd_lc_i(loop_upd_i.lc),
           .fetch_en_i(fetch_en_i[t]),
-          .req_want_o(req_want[t]),
+          .req_want_o(line_want[t]),
           .req_addr_o(req_addr[t]),
           .req_slot_o(req_slot[t]),
           .req_grant_i(req_grant[t]),
@@ -212,7 +213,7 @@ module eel_fetch
     end else begin : g_off
       logic unused_run;
       assign unused_run = ^run_i[t];
-      assign req_want[t] = 1'b0;
+      assign line_want[t] = 1'b0;
       assign req_addr[t] = '0;
       assign req_slot[t] = '0;
       assign flush[t] = 1'b0;
@@ -229,6 +230,11 @@ module eel_fetch
   end
 
   // fetch arbitration
+  // A thread being redirected asks for no line. A thread restarting behind
+  // the vector packet may still be granted, and its request is dropped, so
+  // the late pop never reaches the fetch port.
+  assign req_want = line_want & ~redirect_hit;
+
   tid_t req_rr_q;
   tid_t req_tid;
   logic req_rotate;

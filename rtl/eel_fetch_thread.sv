@@ -97,7 +97,7 @@ module eel_fetch_thread
     req_dist   = '0;
     for (int k = LINE_SLOTS - 1; k >= 0; k--) begin
       if (slot_st_q[hd_q+slot_idx_t'(k)] == SL_NEED && !(stop_on && end_dist < line_addr_t'(k))) begin
-        req_want_o = fetch_en_i && !redirect_valid_i;
+        req_want_o = fetch_en_i;
         req_dist   = slot_idx_t'(k);
       end
     end
