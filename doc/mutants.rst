@@ -184,6 +184,11 @@ shared eight-core machine, and every baseline passed.
      - 27
      - 1 equivalent, 2 waived
      - 0
+   * - rows 16, 18, 25, 26 and 27 after the decode moved to the pre-decoder
+       and the R decoder
+     - 5
+     - 0
+     - 0
 
 Survivors
 ---------
@@ -213,11 +218,12 @@ Survivors
      - ``tb_ctl`` now drives random performance events and compares every
        counter, EMPTY included, with its own count. Killed.
    * - 18
-     - debug register accesses in ``eel_sched`` give a control-register
-       number to general registers and M0 to control registers
-     - The sched testbench does not check the debug micro-op. The row was
-       moved to the top-level case ``a_debug_regs``, which reads back a
-       wrong value after the debug write. Killed.
+     - debug register accesses give a control-register number to general
+       registers and M0 to control registers
+     - The sched testbench did not check the debug micro-op, so the row was
+       first moved to the top-level case ``a_debug_regs``. The micro-op is now
+       built by the R decoder of ``eel_fetch``, and ``tb_decode`` checks it.
+       Killed.
    * - 23, 24
      - the memop immediate gains bit 5, and the memop OR drops its operand,
        in ``eel_du``
@@ -226,9 +232,9 @@ Survivors
    * - 27
      - the decode round-robin pointer of ``eel_fetch`` stays on the thread
        that was just taken
-     - Waived. Results do not change, only the order in which waiting threads
-       are decoded, so the mutant costs performance at most. No test measures
-       decode fairness between threads.
+     - Results do not change, only the order in which waiting threads are
+       decoded. The assertion ``FeDecodeFair`` of ``eel_fetch`` now bounds
+       that order and fails every multi-thread run of ``tb_fetch``. Killed.
 
 The equivalence of row 9 is proved by ``eqy`` on ``eel_ctl`` alone, with
 ``wr_ok`` and ``wr_known`` excluded from matching so that the response logic

@@ -28,6 +28,7 @@ EXCLUDED = {"eel_pkg.sv", "eel_core.sv"}
 
 UNIT_OF = {
     "eel_decode_slot.sv": "decode",
+    "eel_predecode.sv": "decode",
     "eel_decode.sv": "decode",
     "eel_fetch_thread.sv": "decode",
     "eel_fetch.sv": "decode",
