@@ -10,7 +10,8 @@ concurrent SVA. The same properties are written as concurrent SVA in the RTL
 and run in the Verilator tests.
 
 ``make formal`` runs ``formal/run.sh``, which writes each proof to
-``build/formal/<name>`` and prints one line per proof. Any result other than
+``build/formal/<name>`` (or under ``FORMAL_BUILD`` when it is set) and prints
+one line per proof. Any result other than
 PASS, including a timeout or an undecided induction, fails the run.
 ``formal/run.sh --faults`` plants one fault per proof in a copy of the RTL
 under ``build/formal/faults`` and expects the proof to fail.
@@ -151,13 +152,13 @@ Run times are for one proof on an otherwise idle machine.
    * - ``sched_resv``
      - smtbmc yices
      - k-induction, depth 12
-     - 30 s
+     - 10 s
      - ``steal_ok`` ignores the reservation, so the reserved turn is stolen
        in dynamic mode
    * - ``sched_scoreboard``
      - abc pdr
      - unbounded
-     - 85 s
+     - 80 s
      - the E2 stage is left out of the hazard check
    * - ``regfile_commit``
      - smtbmc bitwuzla
