@@ -244,9 +244,8 @@ A load of thread t issues at cycle 0 and a memop first pass of t at 3 in
 dynamic mode (the store rule allows 3 at the earliest). The load is answered
 RETRY in W at 5, its replay entry is written there, and its park is seen at
 6. At 6 the first pass is in E2 and is removed, so its lock-read never leaves,
-and t issues nothing. A packet of t selected at 5 is removed from R at 6. The
-first pass would have given its turn at 7 to the write micro-op, but it is no
-longer in E3, so no write micro-op issues. If the load commits and the first
+and t issues nothing. The first pass would have given its turn at 7 to the
+write micro-op, but it is no longer in E3, so no write micro-op issues. If the load commits and the first
 pass itself parks or faults in W at 8, its write micro-op, issued at 7, is in
 E1 at 9 and is removed there before its write-unlock can leave.
 
@@ -258,10 +257,9 @@ wake at 8 makes B RUNNING at 9, and its replay is pending from then on. A
 skips its own turn at 8, the first after its write pass. B re-issues in its
 own turn at 9 or 13, and until then A's next first pass (at 12) is held
 because B counts as woken, so B's access reaches E2 ahead of A's next
-lock-read. If B's packet is still in
-E3, W or W+1 when the wake comes (a B packet issued later in dynamic mode),
-the wake is recorded for that packet and counts for the hold from the next
-cycle, before the park is seen.
+lock-read. If B's packet is still in E3, W or W+1 when the wake comes (a B
+packet issued later in dynamic mode), the wake is recorded for that packet and
+counts for the hold from the next cycle, before the park is seen.
 
 Fetch and decode
 ----------------
