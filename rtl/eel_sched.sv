@@ -422,13 +422,17 @@ module eel_sched
   // Counted from the cycle in which the routed request reaches this unit, two
   // cycles after the line, to the issue of the handler's first packet from the
   // vector buffer. The count is dropped when the request, IE or the
-  // configuration changes, or the buffer was not ready.
+  // configuration changes, or the buffer was not ready. An entry clears IE in
+  // its W, so the count goes on from its decision until the handler issues.
   localparam int unsigned IrqBudget = 10;
 
   logic       irq_timing_q;
   logic [3:0] irq_wait_q;
   logic       irq_seen;
   logic       irq_done;
+  logic       irq_entered;
+  logic       irq_entered_q;
+  logic       irq_seen_q;
   tid_t       resv;
   sched_cfg_t irq_cfg_q;
 
@@ -437,19 +441,31 @@ module eel_sched
                     state[resv] != TS_HALTED && !step[resv] && !halt[resv] &&
                     !run_ctl_i.halt[resv];
   assign irq_done = issue && sel_tid == resv && vec_sel[resv];
+  assign irq_entered = wdec_i.valid && wdec_i.exc && wdec_i.cause[7] && wdec_i.tid == resv &&
+                       irq_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_timing_q <= 1'b0;
-      irq_wait_q   <= '0;
-      irq_cfg_q    <= '0;
+      irq_timing_q  <= 1'b0;
+      irq_wait_q    <= '0;
+      irq_cfg_q     <= '0;
+      irq_entered_q <= 1'b0;
+      irq_seen_q    <= 1'b0;
     end else begin
-      irq_cfg_q <= sched_cfg_i;
+      irq_cfg_q  <= sched_cfg_i;
+      irq_seen_q <= irq_seen;
+      if (irq_done || state[resv] != TS_RUNNING || halt[resv] || !irq_timing_q) begin
+        irq_entered_q <= 1'b0;
+      end else if (irq_entered) begin
+        irq_entered_q <= 1'b1;
+      end
       if (!irq_timing_q) begin
         irq_timing_q <= irq_seen && vec_ready_i && !irq_live[resv] && irq_cfg_q == sched_cfg_i;
         irq_wait_q   <= 4'd1;
-      end else if (irq_done || !(irq_seen || irq_live[resv] || vec_owed[resv]) ||
-                   !vec_ready_i || irq_cfg_q != sched_cfg_i) begin
+      end else if (irq_done ||
+                   !(irq_seen || irq_live[resv] || vec_owed[resv] || irq_entered ||
+                     irq_entered_q) ||
+                   !vec_ready_i || irq_cfg_q != sched_cfg_i || halt[resv]) begin
         irq_timing_q <= 1'b0;
       end else begin
         irq_wait_q <= irq_wait_q + 4'd1;

@@ -59,6 +59,7 @@ module eel_sched_irq
 
   thread_vec_t exists;
   thread_vec_t irq_pend;
+  thread_vec_t irq_pend_q;
   thread_vec_t irq_live;
   thread_vec_t irq_early;
   thread_vec_t irq_near;
@@ -224,7 +225,8 @@ module eel_sched_irq
   // packet that would park while the interrupt is pending, is reported as exc
   // with the interrupt cause, the only exc whose cause has bit 7 set. The
   // reserved thread then issues the handler packet from the vector buffer in
-  // its next own turn.
+  // its next own turn. The entry clears IE in its W, so the registered
+  // decision is matched with the request as it was pending in that cycle.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
       logic reserved;
@@ -237,7 +239,7 @@ module eel_sched_irq
         vec_owed_d[t] = 1'b0;
       end
       if (wdec_i.valid && wdec_i.exc && wdec_i.cause[7] && wdec_i.tid == tid_t'(t) &&
-          irq_pend[t]) begin
+          irq_pend_q[t]) begin
         vec_owed_d[t] = 1'b1;
       end
       if (!reserved || !exists[t]) begin
@@ -249,8 +251,10 @@ module eel_sched_irq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vec_owed_q <= '0;
+      irq_pend_q <= '0;
     end else begin
       vec_owed_q <= vec_owed_d;
+      irq_pend_q <= irq_pend;
     end
   end
 
