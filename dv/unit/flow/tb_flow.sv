@@ -20,6 +20,7 @@ module tb_flow;
     dstat_t [NumPorts-1:0]     dstat;
     logic [NumPreds-1:0][7:0]  preds;
     logic                      check_en;
+    logic                      from_vector;
     logic [NumSlots-1:0]       want_en;
   } entry_t;
 
@@ -150,6 +151,11 @@ module tb_flow;
         stage[StR] <= next;
       end
       stage_valid[StR] <= issue;
+
+      // a handler packet taken from the vector buffer is reported as it issues
+      vec_issue.valid <= issue && next.from_vector;
+      vec_issue.tid <= next.tid;
+      vec_issue.pc <= next.pkt.pc;
     end
   end
 
@@ -970,6 +976,56 @@ module tb_flow;
     end
   endtask
 
+  // An entry micro-op followed by a handler packet from the vector buffer keeps
+  // that packet when the buffer held the current vector, and removes it with a
+  // redirect to the vector when it held a stale one.
+  task automatic test_irq_fast();
+    entry_t e;
+    entry_t seq[$];
+
+    seq.push_back(with_flow(packet(1, 32'h580), SlotD1, FL_TFRCR, 32'h0, 32'h4000, CR_EVB));
+    seq.push_back(with_flow(packet(1, 32'h584), SlotD1, FL_TFRCR, 32'h0, 32'h1, CR_STATUS));
+    repeat (4) seq.push_back(bubble());
+    e = packet(1, 32'h0);
+    e.pkt.irq = 1'b1;
+    e.pkt.uop[0].imm = 32'd3;
+    seq.push_back(e);
+    e = packet(1, 32'h4060);
+    e.from_vector = 1'b1;
+    seq.push_back(e);
+    repeat (6) seq.push_back(bubble());
+
+    seq.push_back(with_flow(packet(1, 32'h4064), SlotD1, FL_TFRCR, 32'h0, 32'h1, CR_STATUS));
+    repeat (4) seq.push_back(bubble());
+    e = packet(1, 32'h0);
+    e.pkt.irq = 1'b1;
+    e.pkt.uop[0].imm = 32'd4;
+    seq.push_back(e);
+    e = packet(1, 32'h5060);
+    e.from_vector = 1'b1;
+    seq.push_back(e);
+    repeat (6) seq.push_back(bubble());
+
+    run(seq);
+    expect_log("trace", trace_log, '{"T1 00000580 C evb=00004000 -> 00000584",
+                                     "T1 00000584 C status=00000001 -> 00000588",
+                                     "T1 00000588 X 0083 -> 00004060",
+                                     "T1 00004060 C -> 00004064",
+                                     "T1 00004064 C status=00000001 -> 00004068",
+                                     "T1 00004068 X 0084 -> 00004060"});
+    expect_log("wdec", wdec_log, '{"t1 00000580 commit", "t1 00000584 commit",
+                                   "t1 00004060 commit", "t1 00004064 commit",
+                                   "t1 00000000 exc"});
+    expect_log("redirect", redirect_log, '{"t1 00004060 sa0=0 lc0=0 sa1=0 lc1=0"});
+    e1_log.delete();
+    check_pc(1, 32'h4060);
+    if (dut.elr_q[1] !== 32'h4068 || dut.ssr_q[1] !== 32'h1 || irq_ie[1] !== 1'b0) begin
+      $display("FAIL vector entry registers elr=%08x ssr=%08x ie=%b", dut.elr_q[1], dut.ssr_q[1],
+               irq_ie[1]);
+      errors++;
+    end
+  endtask
+
   // Random slot conditions against the rules of the instruction set: a .new
   // predicate is the result of its compare when that compare executes, and
   // the value before the packet otherwise.
@@ -1161,6 +1217,7 @@ module tb_flow;
     test_debug_access();
     test_registered_kill();
     test_irq_cancel();
+    test_irq_fast();
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     test_random_conditions(400);
