@@ -115,8 +115,11 @@ The figures of `make formal`, `make coverage` and `make mutants` are in
   trace records that `eel_flow` holds for memops are the largest parts.
 - `make pnr` and the gate-level check of the synthesized netlist in Icarus are
   not built yet.
-- The design's own cover point `eel_flow.IrqCancel` (an interrupt entry whose
-  thread cleared IE before it reached W) is never hit by a test.
+- The design's own cover point `IrqCancel` of `eel_flow_commit` (an interrupt
+  entry whose thread cleared IE before it reached W) is reached only by the
+  flow unit testbench. No program of the core suite clears IE while an
+  interrupt is on its way. The conditions a directed program must meet are
+  given in the interrupts section of `doc/microarchitecture.rst`.
 - Decode fairness between threads is not measured by any test (mutation row
   27 is waived for that reason).
 - Programs that take interrupts are compared with the ISS run that replays the
