@@ -80,11 +80,10 @@ module eel_ctl
     tid_t       target;
   } irq_cfg_t;
 
-  // a larger key wins, and the inverted line number gives ties to the lower line
+  // a larger key wins, and a tie goes to the lower line
   typedef struct packed {
-    logic                valid;
-    logic [3:0]          prio;
-    logic [IrqLineW-1:0] line_n;
+    logic       valid;
+    logic [3:0] prio;
   } irq_key_t;
 
   typedef enum logic [1:0] {
@@ -126,7 +125,7 @@ module eel_ctl
   logic [31:0]                 cycle_hi_q;
   logic [MaxThreads-1:0][31:0] issued_q;
   logic [31:0]                 macs_q;
-  logic [1:0][3:0]             macs_w_q;
+  logic [3:0]                  macs_w_q;
   logic [31:0]                 empty_q;
   logic [31:0]                 retries_q;
   logic [NumIrq-1:0]           irq_enable_q;
@@ -399,15 +398,24 @@ module eel_ctl
   end
 
   // interrupt routing
+  // The lower lines of every pair sit on the left, so taking the right only when it is
+  // strictly larger resolves ties by line without comparing line numbers.
   function automatic irq_req_t irq_best(input irq_key_t [NumIrq-1:0] keys);
-    irq_key_t [NumIrq-1:0] level;
+    irq_key_t [NumIrq-1:0]                level;
+    logic     [NumIrq-1:0][IrqLineW-1:0] line;
+    logic                                right;
     level = keys;
+    for (int k = 0; k < NumIrq; k++) begin
+      line[k] = IrqLineW'(k);
+    end
     for (int width = NumIrq / 2; width >= 1; width = width / 2) begin
       for (int i = 0; i < width; i++) begin
-        level[i] = (level[2*i] >= level[2*i+1]) ? level[2*i] : level[2*i+1];
+        right    = level[2*i+1] > level[2*i];
+        level[i] = right ? level[2*i+1] : level[2*i];
+        line[i]  = right ? line[2*i+1] : line[2*i];
       end
     end
-    return '{valid: level[0].valid, line: ~level[0].line_n};
+    return '{valid: level[0].valid, line: line[0]};
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -421,7 +429,6 @@ module eel_ctl
         for (int k = 0; k < NumIrq; k++) begin
           keys[k].valid  = irq_raw_q[k] && irq_enable_q[k] && irq_cfg_q[k].target == tid_t'(t);
           keys[k].prio   = irq_cfg_q[k].prio;
-          keys[k].line_n = ~IrqLineW'(k);
         end
         best = irq_best(keys);
         irq_req_q[t].valid <= best.valid && t < NUM_THREADS;
@@ -473,7 +480,7 @@ module eel_ctl
     if (!rst_ni) begin
       macs_w_q <= '0;
     end else begin
-      macs_w_q <= perf_macs_i;
+      macs_w_q <= perf_macs_i[0] + perf_macs_i[1];
     end
   end
 
@@ -496,7 +503,7 @@ module eel_ctl
           issued_q[perf_issue_tid_i] <= issued_q[perf_issue_tid_i] + 32'd1;
         end
         if (perf_macs_commit_i) begin
-          macs_q <= macs_q + 32'(macs_w_q[0]) + 32'(macs_w_q[1]);
+          macs_q <= macs_q + 32'(macs_w_q);
         end
         if (perf_empty_i) begin
           empty_q <= empty_q + 32'd1;
@@ -620,6 +627,7 @@ module eel_ctl
   assign s_axi_rresp_o = rresp_q;
 
   // assertions
+  `EEL_ASSERT(CtlMacsRange, perf_macs_i[0] <= 4'd4 && perf_macs_i[1] <= 4'd4)
   `EEL_ASSERT(CtlBvalidHeld, bvalid_q && !s_axi_bready_i |=> bvalid_q)
   `EEL_ASSERT(CtlRvalidHeld, rvalid_q && !s_axi_rready_i |=> rvalid_q && $stable(rdata_q))
   `EEL_ASSERT(CtlNoAcceptWhileResp, bvalid_q |-> !aw_take && !w_take)
