@@ -258,7 +258,7 @@ module tb_irq
       for (int i = 0; i < NumLines; i++) begin
         if (!irq[line_of[i]] && $urandom_range(0, 99) == 0) begin
           bit measure;
-          measure = thread_of[i] == 0 && !lat_open && u_core.u_flow.status_q[0][0] &&
+          measure = thread_of[i] == 0 && !lat_open && u_core.irq_ie[0] &&
                     u_core.thread_state[0] != TS_HALTED &&
                     !irq[line_of[0]] && !irq[line_of[1]] &&
                     !u_core.u_sched.irq_live[0];
