@@ -312,7 +312,9 @@ instruction that saturates lists ``usr``. An example::
 AXI4-Lite control port
 ----------------------
 
-The slave accepts one write and one read at a time. A write completes when both
+The slave accepts one write and one read at a time. Reads are accepted only in
+odd cycles after reset and write addresses and data only in even cycles, so no
+ready depends on a valid of the same cycle. A write completes when both
 its address and data have been accepted, and every response has OKAY (0),
 SLVERR (2) or DECERR (3). An address that maps to no register answers DECERR.
 Byte strobes other than all ones answer SLVERR and write nothing.

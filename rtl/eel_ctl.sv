@@ -94,6 +94,7 @@ module eel_ctl
   } region_e;
 
   logic                        active_q;
+  logic                        read_turn_q;
 
   // write channel
   logic                        aw_take;
@@ -155,17 +156,21 @@ module eel_ctl
   logic                        dbg_done;
 
   // no transfer is accepted while the logic is in reset
+  // Reads and writes are accepted in alternate cycles, so that no ready depends on a valid
+  // of the same cycle and a read never meets a write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
+      active_q    <= 1'b0;
+      read_turn_q <= 1'b0;
     end else begin
-      active_q <= 1'b1;
+      active_q    <= 1'b1;
+      read_turn_q <= !read_turn_q;
     end
   end
 
   // write address and data
-  assign s_axi_awready_o = active_q && !aw_held_q && !bvalid_q && !dbg_q.valid;
-  assign s_axi_wready_o = active_q && !w_held_q && !bvalid_q && !dbg_q.valid;
+  assign s_axi_awready_o = active_q && !read_turn_q && !aw_held_q && !bvalid_q && !dbg_q.valid;
+  assign s_axi_wready_o = active_q && !read_turn_q && !w_held_q && !bvalid_q && !dbg_q.valid;
   assign aw_take = s_axi_awvalid_i && s_axi_awready_o;
   assign w_take = s_axi_wvalid_i && s_axi_wready_o;
 
@@ -516,7 +521,7 @@ module eel_ctl
   end
 
   // read channel
-  assign s_axi_arready_o = active_q && !rvalid_q && !dbg_q.valid && !wr_fire;
+  assign s_axi_arready_o = active_q && read_turn_q && !rvalid_q && !dbg_q.valid;
   assign rd_fire = s_axi_arvalid_i && s_axi_arready_o;
 
 
@@ -633,6 +638,7 @@ module eel_ctl
   `EEL_ASSERT(CtlNoAcceptWhileResp, bvalid_q |-> !aw_take && !w_take)
   `EEL_ASSERT(CtlRunPulse, $onehot0(run_ctl_q.start) && $onehot0(run_ctl_q.halt))
   `EEL_ASSERT(CtlOneDebug, !(dbg_wr_start && dbg_rd_start))
+  `EEL_ASSERT(CtlReadOrWrite, !(rd_fire && wr_fire))
   `EEL_ASSERT(CtlDebugHalted, dbg_q.valid |-> state_i[dbg_q.tid] == TS_HALTED)
   `EEL_ASSERT(CtlDebugNoResp, dbg_q.valid |-> !bvalid_q && !rvalid_q)
   `EEL_ASSERT(CtlDebugRspExpected, dbg_rsp_i.valid |-> dbg_q.valid)
