@@ -139,3 +139,71 @@ case yet.
      - The wake is recorded per in-flight packet from its E2, and a younger
        request never clears an older packet's record.
      - ``c_load_burst``, ``c_replay_next_load``, the replay model
+
+Timing and area changes
+-----------------------
+
+The registered W decision, the one-level ``.new`` predicates, the pre-decoded
+fetch queues and the trace parameter were reviewed in the same way before
+their RTL was written. Rows 17 to 21 are the faults found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - Dynamic mode. A load issues at cycle 0 and a memop first pass of the
+       same thread at 3. The load is retried in W at 5 and the registered park
+       appears at 6, when the lock-read leaves in E2. If only stores were
+       gated, the bank would be locked with no write-unlock to follow.
+     - high
+     - Every data request in E2 (load, store, lock-read, write-unlock) is
+       gated by its thread's registered decision, a flop-to-port path, and a
+       write micro-op is cancelled whenever its first pass is removed.
+     - ``c_memop_behind_fault`` (retried, trapping and erroring packets ahead
+       of a memop) in both modes, the lock check of ``tb_port_checks`` in every
+       run, and the replay model runs ``replay`` and ``replay_gate_writes_only``
+   * - 18
+     - Interleaved mode. A thread loops on a memop while another is retried on
+       the locked bank. If the starvation hold waited for the registered park,
+       it would still be off at the owner's next memop turn, and the retried
+       thread would starve.
+     - high
+     - The hold counts a thread as woken from the cycle its wake is recorded
+       for a packet in E3 or W.
+     - ``c_memop_two_loops`` in both modes with a bound per iteration, and the
+       protocol model runs ``protocol`` and ``protocol_hold_registered``
+   * - 19
+     - A full decode after the thread select in S adds up to about 2.65 ns
+       before wire load.
+     - high
+     - A shared pre-decoder at queue entry assigns slots, extracts register
+       numbers, checks the illegal-packet rules and builds the scheduling
+       summary. S holds the scoreboard, the arbitration and a word select, and
+       the opcode decode runs in R beside the register read.
+     - ``make synth``, S and R rows of the timing table in
+       ``doc/synthesis.rst``
+   * - 20
+     - A packet's D0 load is answered OK and its D1 load RETRY. A replay entry
+       written a cycle after W takes the next packet's response.
+     - high
+     - The replay entries are written in W from the same-cycle response, a
+       port-to-flop path.
+     - ``c_replay_other_thread`` and ``c_replay_next_load`` in both modes, the
+       replay model run ``replay_entry_late``, and the replay-entry port path of
+       ``make synth``
+   * - 21
+     - ``{ if (P1) P0 = cmp.eq(R2,R3); if (P0.new) memw(R4) = R5 }`` with P1
+       false and R2 equal to R3. If the ``.new`` value were the raw compare
+       result, the store would be performed while P0 keeps its old value.
+     - medium
+     - The ``.new`` value is the producer's result when the producer is
+       enabled and the predicate before the packet otherwise. A predicate
+       writer may not itself be conditional on a ``.new`` predicate, and decode
+       rejects such a packet.
+     - ``c_new_disabled_producer`` and ``c_new_chain_illegal`` in both modes
