@@ -74,10 +74,10 @@ module eel_decode
 
     reg_cr = 1'b1;
     unique case (pkt_i.dbg_num)
-      CR_M0:   id = IdM0;
-      CR_M1:   id = IdM1;
-      CR_CS0:  id = IdCs0;
-      CR_CS1:  id = IdCs1;
+      CR_M0:  id = IdM0;
+      CR_M1:  id = IdM1;
+      CR_CS0: id = IdCs0;
+      CR_CS1: id = IdCs1;
       default: begin
         id = reg_id_t'(pkt_i.dbg_num);
         reg_cr = 1'b0;
@@ -91,10 +91,10 @@ module eel_decode
     dbg_uop.imm = pkt_i.slot[SlotX0].word;
     if (pkt_i.dbg_write && !pkt_i.dbg_cr) begin
       dbg_uop.cls = UC_ALU;
-      dbg_uop.op = 6'(ALU_MOVI);
-      dbg_uop.d = '{en: 1'b1, pair: 1'b0, id: id};
+      dbg_uop.op  = 6'(ALU_MOVI);
+      dbg_uop.d   = '{en: 1'b1, pair: 1'b0, id: id};
     end else begin
-      dbg_uop.cls = UC_FLOW;
+      dbg_uop.cls   = UC_FLOW;
       dbg_uop.fl.op = pkt_i.dbg_write ? FL_TFRCR : FL_TFRRC;
       dbg_uop.fl.cr = pkt_i.dbg_cr ? pkt_i.dbg_num : 5'(CR_M0);
       if (pkt_i.dbg_write) begin
@@ -157,11 +157,12 @@ module eel_decode
   end
 
   `EEL_ASSERT(DecOneOp, !(pkt_i.dbg && pkt_i.irq))
-  `EEL_ASSERT(DecOpNoSlots, op_pkt |-> pkt_i.slot[0].valid == 1'b0 && pkt_i.slot[1].valid == 1'b0 &&
-              pkt_i.slot[2].valid == 1'b0 && pkt_i.slot[3].valid == 1'b0)
-  `EEL_ASSERT(DecFaultNoSlots, pkt_i.illegal || pkt_i.fetch_err |-> pkt_i.slot[0].valid == 1'b0 &&
-              pkt_i.slot[1].valid == 1'b0 && pkt_i.slot[2].valid == 1'b0 &&
-              pkt_i.slot[3].valid == 1'b0)
+  `EEL_ASSERT(
+      DecOpNoSlots,
+      op_pkt |-> pkt_i.slot[0].valid == 1'b0 && pkt_i.slot[1].valid == 1'b0 && pkt_i.slot[2].valid == 1'b0 && pkt_i.slot[3].valid == 1'b0)
+  `EEL_ASSERT(
+      DecFaultNoSlots,
+      pkt_i.illegal || pkt_i.fetch_err |-> pkt_i.slot[0].valid == 1'b0 && pkt_i.slot[1].valid == 1'b0 && pkt_i.slot[2].valid == 1'b0 && pkt_i.slot[3].valid == 1'b0)
   `EEL_ASSERT(DecMemSlots, pkt_o.uop[SlotX0].cls != UC_MEM && pkt_o.uop[SlotX1].cls != UC_MEM)
   `EEL_ASSERT(DecXuSlots, pkt_o.uop[SlotD0].cls != UC_XU && pkt_o.uop[SlotD1].cls != UC_XU)
 

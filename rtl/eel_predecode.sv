@@ -68,9 +68,9 @@ module eel_predecode
   logic     [NumSlots-1:0]               slot_hist_rd;
   logic     [NumSlots-1:0]               slot_cs_rd;
 
-  logic [NumSlots-1:0]       slot_word_valid;
-  logic [NumSlots-1:0]       slot_sub_valid;
-  logic [NumSlots-1:0][31:0] slot_word;
+  logic     [NumSlots-1:0]               slot_word_valid;
+  logic     [NumSlots-1:0]               slot_sub_valid;
+  logic     [NumSlots-1:0][        31:0] slot_word;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
     logic        word_valid;
@@ -113,12 +113,12 @@ module eel_predecode
   end
 
   // packet checks and summary
-  logic                ill_pkt;
-  logic [NumPreds-1:0] new_used;
-  logic [NumPreds-1:0] new_made;
-  logic [NumPreds-1:0] new_maybe;
-  logic                new_chain;
-  ppkt_t               pkt;
+  logic                 ill_pkt;
+  logic  [NumPreds-1:0] new_used;
+  logic  [NumPreds-1:0] new_made;
+  logic  [NumPreds-1:0] new_maybe;
+  logic                 new_chain;
+  ppkt_t                pkt;
 
   always_comb begin
     reg_mask_t gpr_acc;
@@ -298,12 +298,15 @@ module eel_predecode
 
   // invariants of a legal packet
   `EEL_ASSERT(PdNwordsRange, valid_i |-> (nwords_i >= 3'd1 && nwords_i <= 3'd4))
-  `EEL_ASSERT(PdOneFlow, valid_i && !pkt.illegal && !pkt.fetch_err |-> $countones(
-              {slot_uop[0].cls == UC_FLOW, slot_uop[1].cls == UC_FLOW, slot_uop[2].cls == UC_FLOW,
-               slot_uop[3].cls == UC_FLOW}) <= 1)
+  `EEL_ASSERT(
+      PdOneFlow,
+      valid_i && !pkt.illegal && !pkt.fetch_err |-> $countones
+      ({slot_uop[0].cls == UC_FLOW, slot_uop[1].cls == UC_FLOW, slot_uop[2].cls == UC_FLOW, slot_uop[3].cls == UC_FLOW}
+          ) <= 1)
   `EEL_ASSERT(PdNoOverlap, valid_i && !pkt.illegal |-> ((pkt.wr_short & pkt.wr_long) == '0))
-  `EEL_ASSERT(PdFaultEmpty, valid_i && (pkt.illegal || pkt.fetch_err) |-> (pkt.rd_mask == '0 &&
-              pkt.wr_short == '0 && pkt.wr_long == '0 && !pkt.has_mem))
+  `EEL_ASSERT(
+      PdFaultEmpty,
+      valid_i && (pkt.illegal || pkt.fetch_err) |-> (pkt.rd_mask == '0 && pkt.wr_short == '0 && pkt.wr_long == '0 && !pkt.has_mem))
   `EEL_ASSERT(PdNoNewChain, valid_i && new_chain |-> pkt.illegal || pkt.fetch_err)
 
 endmodule
