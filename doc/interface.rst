@@ -228,8 +228,8 @@ of its thread, and a wake follows the request that it answers:
 A write held back only by an ERROR on the other port owes no wake, because its
 packet takes an exception. A spurious wake may come at any time and only costs
 a replay. The core counts a wake from the cycle in which its packet's requests
-leave in E2, up to and including the cycle of the packet's W stage, and while
-the thread is parked.
+leave in E2, through the packet's W stage and the cycle after it, in which the
+park takes effect, and while the thread is parked.
 
 Order between threads
 ~~~~~~~~~~~~~~~~~~~~~
