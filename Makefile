@@ -2,6 +2,8 @@ SHELL := /bin/bash
 export TMPDIR := /tmp
 
 BUILD ?= build
+ABS_BUILD := $(abspath $(BUILD))
+JOBS ?= $(shell nproc)
 RTL_F := rtl/eel_core.f
 TOP := eel_core
 VERILATOR ?= verilator
@@ -36,21 +38,22 @@ elab:
 test: test-unit test-top
 
 test-unit:
-	$(PYTHON) dv/run_unit.py --build $(BUILD)/unit
+	$(PYTHON) dv/run_unit.py --build $(BUILD)/unit --jobs $(JOBS)
 
 test-top: iss
-	$(PYTHON) dv/run_tests.py --build $(BUILD)
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
 
 .PHONY: measure
 measure: iss
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --measure
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --measure
 
 iss:
-	$(MAKE) -C dv/iss BUILD=$(abspath $(BUILD))/iss
+	$(MAKE) -C dv/iss BUILD=$(ABS_BUILD)/iss
 
+# the ISS and the plain testbenches of the test target are reused
 .PHONY: coverage
-coverage:
-	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage
+coverage: iss
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --bin-build $(BUILD) --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
@@ -58,7 +61,7 @@ clean:
 # proofs
 .PHONY: formal
 formal:
-	formal/run.sh
+	FORMAL_BUILD=$(ABS_BUILD)/formal FORMAL_JOBS=$(JOBS) formal/run.sh
 
 # protocol models, run outside CI
 .PHONY: model
@@ -74,7 +77,7 @@ synth:
 synth-unit:
 	EEL_TOP=$(UNIT) EEL_PARAMS="$(PARAMS)" syn/synth.sh $(BUILD)/synth-$(UNIT)
 
-# mutation table, run outside CI
+# mutation table
 .PHONY: mutants
-mutants:
-	$(PYTHON) scripts/mutants.py run --jobs 6 --record
+mutants: iss
+	$(PYTHON) scripts/mutants.py run --build $(BUILD) --jobs $(JOBS) --record

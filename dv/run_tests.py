@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import fcntl
+import os
 import re
 import shutil
 import subprocess
@@ -15,7 +17,8 @@ CASES = DV / "tests" / "cases"
 KNOWN_ISSUES = DV / "tests" / "known_issues.txt"
 BUILD = ROOT / "build"
 TB_BUILD = BUILD / "tb"
-ISS_BUILD = TB_BUILD / "iss"
+BIN_BUILD = BUILD
+ISS_BUILD = BIN_BUILD / "iss"
 ASSEMBLER = DV / "asm" / "eelasm.py"
 RANDPROG = DV / "asm" / "randprog.py"
 KERNEL_CHECK = DV / "kernels" / "check.py"
@@ -131,6 +134,10 @@ class Setup(Exception):
     pass
 
 
+def machine_jobs():
+    return len(os.sched_getaffinity(0)) or 1
+
+
 def require_tool(name):
     if shutil.which(name) is None:
         raise Setup(f"{name} is not on PATH")
@@ -164,7 +171,11 @@ def verilator_build(top, file_lists, out_dir, binary, jobs, extra=()):
         cmd += ["-F", str(file_list)]
     cmd += list(extra)
     out_dir.mkdir(parents=True, exist_ok=True)
-    code, text = run(cmd, timeout=BUILD_TIMEOUT, log=out_dir / "build.log")
+
+    # runs that share a build folder take turns, and a build that is up to date returns at once
+    with open(out_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        code, text = run(cmd, timeout=BUILD_TIMEOUT, log=out_dir / "build.log")
     if code != 0:
         raise Setup(f"verilator build of {top} failed (see {out_dir / 'build.log'})\n{tail(text)}")
     return out_dir / binary
@@ -715,12 +726,13 @@ def measure(finished):
 
 
 def run_unit(seeds, jobs):
-    unit_bin = verilator_build("tb_dmem_unit", [UNIT_FILES], TB_BUILD / "unit", "tb_dmem_unit",
-                               jobs, extra=["--main"])
+    unit_bin = verilator_build("tb_dmem_unit", [UNIT_FILES], BIN_BUILD / "tb" / "unit",
+                               "tb_dmem_unit", jobs, extra=["--main"])
+    logs = TB_BUILD / "unit"
+    logs.mkdir(parents=True, exist_ok=True)
     results = []
     for seed in seeds:
-        code, text = run([str(unit_bin), f"+seed={seed}"],
-                         log=TB_BUILD / "unit" / f"seed{seed}.out")
+        code, text = run([str(unit_bin), f"+seed={seed}"], log=logs / f"seed{seed}.out")
         verdict = last_line(text) if code is not None else text
         passed = any(row.startswith("DMEM UNIT PASS") for row in text.splitlines())
         detail = next((row for row in text.splitlines() if row.startswith("DMEM UNIT")), verdict)
@@ -785,13 +797,16 @@ def case_runs(name, quick, measure_only):
 
 
 def main():
-    global BUILD, TB_BUILD, ISS_BUILD
+    global BUILD, TB_BUILD, BIN_BUILD, ISS_BUILD
     started = time.monotonic()
     parser = argparse.ArgumentParser()
     parser.add_argument("--quick", action="store_true", help="one run per mode, no injection")
     parser.add_argument("--measure", action="store_true", help="only the measurement runs")
-    parser.add_argument("--jobs", type=int, default=2, help="cases run in parallel")
+    parser.add_argument("--jobs", type=int, default=machine_jobs(),
+                        help="cases run in parallel (default: the cores of this machine)")
     parser.add_argument("--build", help="build folder (default build)")
+    parser.add_argument("--bin-build", help="build folder of the ISS and the plain testbenches, "
+                        "shared with other runs (default: the build folder)")
     parser.add_argument("--tb-bin", help="use this testbench binary instead of building one")
     parser.add_argument("--iss-bin", help="use this ISS binary instead of building one")
     parser.add_argument("filters", nargs="*", help="run the cases whose names contain one of these")
@@ -799,7 +814,8 @@ def main():
     if args.build:
         BUILD = Path(args.build).resolve()
         TB_BUILD = BUILD / "tb"
-        ISS_BUILD = TB_BUILD / "iss"
+    BIN_BUILD = Path(args.bin_build).resolve() if args.bin_build else BUILD
+    ISS_BUILD = BIN_BUILD / "iss"
 
     results = []
     try:
@@ -808,7 +824,8 @@ def main():
 
         if selected("dmem_unit", args.filters) and not args.measure:
             require_file(UNIT_FILES, "memory unit test file list")
-            results += run_unit(UNIT_SEEDS_QUICK if args.quick else UNIT_SEEDS_FULL, args.jobs)
+            results += run_unit(UNIT_SEEDS_QUICK if args.quick else UNIT_SEEDS_FULL,
+                                machine_jobs())
 
         cases = sorted(case for case in CASES.glob("*.eas") if selected(case.stem, args.filters))
         if args.measure:
@@ -830,8 +847,9 @@ def main():
                 require_file(tb_bin, "testbench binary")
             else:
                 require_file(CORE_FILES, "core file list")
-                tb_bin = verilator_build("tb_eel_core", [CORE_FILES, TB_FILES], TB_BUILD / "obj",
-                                         "tb_eel_core", args.jobs)
+                tb_bin = verilator_build("tb_eel_core", [CORE_FILES, TB_FILES],
+                                         BIN_BUILD / "tb" / "obj", "tb_eel_core",
+                                         machine_jobs())
     except Setup as problem:
         print(f"ERROR {problem}")
         print("0 passed, 1 failed")

@@ -42,7 +42,8 @@ def run_unit(unit, build):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "unit"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)) or 1,
+                        help="units run in parallel (default: the cores of this machine)")
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
     build = os.path.abspath(args.build)

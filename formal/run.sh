@@ -3,8 +3,9 @@
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-out="$root/build/formal"
+out=${FORMAL_BUILD:-$root/build/formal}
 limit=${FORMAL_TIMEOUT:-600}
+parallel=${FORMAL_JOBS:-$(nproc)}
 export TMPDIR=/tmp
 
 # name, sby file, task
@@ -45,7 +46,18 @@ failed=0
 if [ "${1:-}" != "--faults" ]; then
   for entry in "${proofs[@]}"; do
     read -r name sby task <<<"$entry"
-    read -r status secs < <(prove "$root" "$out/$name" "$sby" "$task")
+    while (($(jobs -rp | wc -l) >= parallel)); do
+      wait -n
+    done
+    rm -f "$out/$name.status"
+    prove "$root" "$out/$name" "$sby" "$task" >"$out/$name.status" &
+  done
+  wait
+  for entry in "${proofs[@]}"; do
+    read -r name _ <<<"$entry"
+    status=ERROR
+    secs=0
+    [ -s "$out/$name.status" ] && read -r status secs <"$out/$name.status"
     printf '%-18s %-8s %4ss\n' "$name" "$status" "$secs"
     [ "$status" = PASS ] || failed=1
   done

@@ -98,12 +98,15 @@ def coverage_tb_list(build):
     return path
 
 
-def core_suite(build, jobs, quick):
+def core_suite(build, jobs, quick, bin_build):
     tb_bin = run_tests.verilator_build(
         "tb_eel_core", [CORE_LIST, coverage_tb_list(build)], build / "tb" / "obj_cov",
-        "tb_eel_core", jobs, extra=COVERAGE_FLAGS + [str(path) for path in BINDS])
+        "tb_eel_core", run_tests.machine_jobs(),
+        extra=COVERAGE_FLAGS + [str(path) for path in BINDS])
     cmd = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--build", str(build),
            "--tb-bin", str(tb_bin), "--jobs", str(jobs)]
+    if bin_build:
+        cmd += ["--bin-build", str(bin_build)]
     if quick:
         cmd.append("--quick")
     log = build / "suite.log"
@@ -121,7 +124,8 @@ def unit_suite(unit, build):
     env["EEL_COV_DATA"] = str(build / "data" / unit)
     unit_build = build / "unit" / unit
     log = build / "unit" / f"{unit}.log"
-    cmd = ["make", "-C", str(UNIT_DIR / unit), "run", f"BUILD={unit_build}",
+    # the unit lint belongs to the lint and test targets
+    cmd = ["make", "-C", str(UNIT_DIR / unit), "-o", "lint", "run", f"BUILD={unit_build}",
            f"VERILATOR={shim_dir / 'verilator'}"]
     code = run(cmd, log, env=env)
     return f"unit {unit}", code == 0, f"exit {code} (see {log})"
@@ -266,7 +270,10 @@ def main():
     started = time.monotonic()
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=run_tests.machine_jobs(),
+                        help="top-level cases run in parallel (default: the cores of this machine)")
+    parser.add_argument("--bin-build", help="build folder of the ISS and the plain testbenches "
+                        "of the test target, which are reused")
     parser.add_argument("--quick", action="store_true", help="quick core suite, for trying out")
     parser.add_argument("--report-only", action="store_true",
                         help="merge and report the data of the last run")
@@ -291,7 +298,7 @@ def main():
             shim.symlink_to(SHIM)
             units = sorted(path.parent.name for path in UNIT_DIR.glob("*/Makefile"))
             with concurrent.futures.ThreadPoolExecutor(max_workers=len(units) + 1) as pool:
-                tasks = [pool.submit(core_suite, build, args.jobs, args.quick)]
+                tasks = [pool.submit(core_suite, build, args.jobs, args.quick, args.bin_build)]
                 tasks += [pool.submit(unit_suite, unit, build) for unit in units]
                 for task in tasks:
                     try:

@@ -15,9 +15,12 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 RTL = ROOT / "rtl"
+CORE_LIST = RTL / "eel_core.f"
+UNIT_DIR = ROOT / "dv" / "unit"
 TABLE = ROOT / "dv" / "mutants" / "table.rst"
-BUILD = ROOT / "build" / "mutants"
-ISS_BIN = BUILD / "iss" / "eel_iss"
+TEST_BUILD = ROOT / "build"
+BUILD = TEST_BUILD / "mutants"
+ISS_BIN = TEST_BUILD / "iss" / "eel_iss"
 
 COLUMNS = ["number", "file", "line", "old", "new", "operator", "class", "test", "result",
            "waiver"]
@@ -26,27 +29,6 @@ UNTESTED = "not run"
 TEST_TIMEOUT = 1800
 EXCLUDED = {"eel_pkg.sv", "eel_core.sv"}
 
-UNIT_OF = {
-    "eel_decode_slot.sv": "decode",
-    "eel_decode.sv": "decode",
-    "eel_fetch_thread.sv": "decode",
-    "eel_fetch.sv": "decode",
-    "eel_sched.sv": "sched",
-    "eel_bypass.sv": "regfile",
-    "eel_regfile.sv": "regfile",
-    "eel_alu32.sv": "xu",
-    "eel_xu.sv": "xu",
-    "eel_xu_simd.sv": "xu",
-    "eel_xu_mul.sv": "xu",
-    "eel_xu_reduce.sv": "xu",
-    "eel_xu_final.sv": "xu",
-    "eel_agu.sv": "du",
-    "eel_du.sv": "du",
-    "eel_flow.sv": "flow",
-    "eel_flow_cond.sv": "flow",
-    "eel_flow_trace.sv": "flow",
-    "eel_ctl.sv": "ctl",
-}
 TOP_CASES = ["ctlreg", "flow", "loop_threads", "i_irq", "m_resv"]
 
 # line filter
@@ -375,8 +357,31 @@ def shuffle(lines, source):
     return result.stdout.splitlines()
 
 
-def test_for(file_name):
-    unit = UNIT_OF.get(file_name)
+def core_files():
+    files = []
+    group = None
+    for row in CORE_LIST.read_text().splitlines():
+        row = row.strip()
+        if row.startswith("//"):
+            group = row[2:].strip()
+        elif row.endswith(".sv"):
+            files.append((Path(row).name, group))
+    return files
+
+
+# A file is tested by the unit testbench named after its group in eel_core.f, or else by
+# the one whose makefile names it.
+def unit_of(file_name, group):
+    if group and (UNIT_DIR / group / "Makefile").is_file():
+        return group
+    for makefile in sorted(UNIT_DIR.glob("*/Makefile")):
+        if re.search(rf"\b{re.escape(file_name)}\b", makefile.read_text()):
+            return makefile.parent.name
+    return None
+
+
+def test_for(file_name, group):
+    unit = unit_of(file_name, group)
     if unit:
         return f"make -C dv/unit/{unit} run"
     return "python3 dv/run_tests.py --quick " + " ".join(TOP_CASES)
@@ -386,15 +391,16 @@ def draw(args):
     rows = read_table() if TABLE.exists() else []
     taken = {(row["file"], row["old"]) for row in rows}
     pools = {"control": [], "datapath": []}
-    for path in sorted(RTL.glob("eel_*.sv")):
-        if path.name in EXCLUDED:
+    groups = dict(core_files())
+    for name in sorted(groups):
+        if name in EXCLUDED:
             continue
-        for number, text in candidate_lines(path):
-            if (f"rtl/{path.name}", text) in taken:
+        for number, text in candidate_lines(RTL / name):
+            if (f"rtl/{name}", text) in taken:
                 continue
             kind = classify(text)
             if kind and applicable(text, kind):
-                pools[kind].append(f"{path.name}:{number}:{text}")
+                pools[kind].append(f"{name}:{number}:{text}")
     BUILD.mkdir(parents=True, exist_ok=True)
     source = BUILD / f"random_{args.seed}.bin"
     random_stream(args.seed, source)
@@ -412,7 +418,8 @@ def draw(args):
             operator, new = choices[(number - 1) % len(choices)]
             rows.append({"number": str(number), "file": f"rtl/{file_name}", "line": line,
                          "old": text, "new": new, "operator": operator, "class": kind,
-                         "test": test_for(file_name), "result": UNTESTED, "waiver": ""})
+                         "test": test_for(file_name, groups[file_name]), "result": UNTESTED,
+                         "waiver": ""})
     print(f"pools: {len(pools['control'])} control, {len(pools['datapath'])} datapath lines")
     if args.dry_run:
         for row in rows[-args.count:]:
@@ -447,9 +454,13 @@ def apply_mutant(row, work, source=RTL):
     return index + 1
 
 
+def plain_env():
+    return {key: value for key, value in os.environ.items()
+            if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+
+
 def child_env():
-    env = {key: value for key, value in os.environ.items()
-           if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    env = plain_env()
     env["PATH"] = f"{make_wrapper()}{os.pathsep}{env['PATH']}"
     return env
 
@@ -486,11 +497,16 @@ def run_command(cmd, log, timeout, env=None):
     return code, time.time() - start
 
 
-def run_unit(unit, work, env, timeout):
+def run_unit(unit, work, env, timeout, shared=False):
     log = work / "test.log"
-    build = work / "unit"
-    build.mkdir(parents=True, exist_ok=True)
-    cmd = ["make", "-C", f"dv/unit/{unit}", "-o", "lint", "run", f"ROOT={work}", f"BUILD={build}"]
+    if shared:
+        cmd = ["make", "-C", f"dv/unit/{unit}", "-o", "lint", "run",
+               f"BUILD={TEST_BUILD / 'unit' / unit}"]
+    else:
+        build = work / "unit"
+        build.mkdir(parents=True, exist_ok=True)
+        cmd = ["make", "-C", f"dv/unit/{unit}", "-o", "lint", "run", f"ROOT={work}",
+               f"BUILD={build}"]
     code, seconds = run_command(cmd, log, timeout, env)
     if code is None:
         return "time-out", seconds
@@ -506,18 +522,23 @@ def run_unit(unit, work, env, timeout):
     return "not built", seconds
 
 
-def run_top(cases, work, env, timeout):
+def run_top(cases, work, env, timeout, shared=False):
     log = work / "test.log"
     obj = work / "obj"
     start = time.time()
-    build = ["verilator", "--cc", "--exe", "--build", "--timing", "--assert", "-Wall", "-O2",
-             "-j", "2", "--top-module", "tb_eel_core", "-Mdir", str(obj), "-o", "tb_eel_core",
-             "-F", str(work / "rtl" / "eel_core.f"), "-F", str(ROOT / "dv" / "tb" / "tb.f")]
-    code, _ = run_command(build, work / "build.log", timeout, env)
-    if code != 0:
-        return ("time-out" if code is None else "not built"), time.time() - start
     cmd = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--quick", "--jobs", "2",
-           "--build", str(work), "--tb-bin", str(obj / "tb_eel_core"), "--iss-bin", str(ISS_BIN)]
+           "--build", str(work), "--iss-bin", str(ISS_BIN)]
+    if shared:
+        cmd += ["--bin-build", str(TEST_BUILD)]
+    else:
+        build = ["verilator", "--cc", "--exe", "--build", "--timing", "--assert", "-Wall", "-O2",
+                 "-j", "2", "--top-module", "tb_eel_core", "-Mdir", str(obj), "-o",
+                 "tb_eel_core", "-F", str(work / "rtl" / "eel_core.f"), "-F",
+                 str(ROOT / "dv" / "tb" / "tb.f")]
+        code, _ = run_command(build, work / "build.log", timeout, env)
+        if code != 0:
+            return ("time-out" if code is None else "not built"), time.time() - start
+        cmd += ["--tb-bin", str(obj / "tb_eel_core")]
     cmd += cases
     code, _ = run_command(cmd, log, timeout - (time.time() - start), env)
     seconds = time.time() - start
@@ -541,14 +562,14 @@ def parse_test(test):
     raise SystemExit(f"cannot read test '{test}'")
 
 
-def run_test(test, work, env, timeout):
+def run_test(test, work, env, timeout, shared=False):
     # a build left by an earlier run may be newer than the fresh copy, so it is removed
     for stale in ("unit", "obj", "tb"):
         shutil.rmtree(work / stale, ignore_errors=True)
     kind, what = parse_test(test)
     if kind == "unit":
-        return run_unit(what, work, env, timeout)
-    return run_top(what, work, env, timeout)
+        return run_unit(what, work, env, timeout, shared)
+    return run_top(what, work, env, timeout, shared)
 
 
 def run_row(row, folder, env, timeout):
@@ -561,15 +582,39 @@ def run_row(row, folder, env, timeout):
     return result, seconds, line
 
 
+def same_tree(first, second):
+    names = {path.relative_to(first) for path in first.rglob("*") if path.is_file()}
+    names |= {path.relative_to(second) for path in second.rglob("*") if path.is_file()}
+    return all((first / name).is_file() and (second / name).is_file()
+               and (first / name).read_bytes() == (second / name).read_bytes()
+               for name in names)
+
+
+# While rtl/ matches the snapshot, a baseline reuses the testbench builds of the test target,
+# which are made with the plain verilator, and makes them there if they are missing. It runs
+# again on a copy if rtl/ changed meanwhile.
 def run_base(test, folder, work, env, timeout):
     work.mkdir(parents=True, exist_ok=True)
     shutil.rmtree(work / "rtl", ignore_errors=True)
-    shutil.copytree(folder / "snapshot", work / "rtl")
+    snapshot = folder / "snapshot"
+    if same_tree(RTL, snapshot):
+        result, _ = run_test(test, work, plain_env(), timeout, shared=True)
+        if same_tree(RTL, snapshot):
+            return result == "survived"
+    shutil.copytree(snapshot, work / "rtl")
     result, _ = run_test(test, work, env, timeout)
     return result == "survived"
 
 
+def use_build(build):
+    global TEST_BUILD, BUILD, ISS_BIN
+    TEST_BUILD = Path(build).resolve()
+    BUILD = TEST_BUILD / "mutants"
+    ISS_BIN = TEST_BUILD / "iss" / "eel_iss"
+
+
 def run(args):
+    use_build(args.build)
     rows = read_table(Path(args.table))
     if args.rows:
         rows = [row for row in rows if row["number"] in args.rows]
@@ -581,19 +626,21 @@ def run(args):
                               BUILD / "iss.log", TEST_TIMEOUT, env)
         if code != 0:
             raise SystemExit("ISS build failed")
-    folder = Path(args.work).resolve()
+    folder = Path(args.work).resolve() if args.work else BUILD
     # rtl/ is copied once so that the baselines and every mutant see the same sources
     shutil.rmtree(folder / "snapshot", ignore_errors=True)
     shutil.copytree(RTL, folder / "snapshot")
     start = time.time()
     results = {}
     tests = sorted({row["test"] for row in rows})
+    # the top-level rows each build the whole core, so they start first
+    order = sorted(rows, key=lambda row: parse_test(row["test"])[0] != "top")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # every test must also pass on the unmutated copy, or its kills count for nothing
         bases = {test: pool.submit(run_base, test, folder, folder / f"base{index}", env,
                                    args.timeout)
                  for index, test in enumerate(tests)}
-        futures = {pool.submit(run_row, row, folder, env, args.timeout): row for row in rows}
+        futures = {pool.submit(run_row, row, folder, env, args.timeout): row for row in order}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             result, seconds, line = future.result()
@@ -657,9 +704,13 @@ def main():
 
     parse_run = commands.add_parser("run", help="run the rows of the table")
     parse_run.add_argument("--table", default=str(TABLE))
-    parse_run.add_argument("--jobs", type=int, default=min(6, os.cpu_count() or 1))
+    parse_run.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)) or 1,
+                           help="rows run in parallel (default: the cores of this machine)")
     parse_run.add_argument("--timeout", type=int, default=TEST_TIMEOUT)
-    parse_run.add_argument("--work", default=str(BUILD), help="folder for the RTL copies")
+    parse_run.add_argument("--build", default=str(TEST_BUILD),
+                           help="build folder of the test target, whose builds are reused")
+    parse_run.add_argument("--work", help="folder for the RTL copies (default: mutants in the "
+                           "build folder)")
     parse_run.add_argument("--record", action="store_true", help="write results into the table")
     parse_run.add_argument("rows", nargs="*")
 
