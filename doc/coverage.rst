@@ -13,9 +13,12 @@ and the two bind modules of ``dv/coverage``. Its C++ main is replaced by
 run's commit log, because the runner starts every run in the same folder. The
 suite is then run by ``dv/run_tests.py`` with ``--tb-bin``, so the cases,
 random programs, injected, reset and measurement runs are exactly those of
-``make test-top``.
+``make test-top``. The ISS and the plain memory unit testbench are not
+instrumented, so they are taken from the build folder of ``make test``
+(``--bin-build``) and built there only if they are missing.
 
-Every unit testbench under ``dv/unit`` is built and run by its own Makefile.
+Every unit testbench under ``dv/unit`` is built and run by its own Makefile,
+without its lint step (``-o lint``), which ``make test`` runs.
 The coverage script places ``dv/coverage/verilator_shim.py`` first on the path
 and passes it as ``VERILATOR``. The shim adds the coverage options and the bind
 module of any bound unit in the build, and wraps the binary so that each run

@@ -10,7 +10,7 @@ testbenches, and none of its changes is ever applied to ``rtl/``.
 Drawing lines
 -------------
 
-``scripts/mutants.py draw`` reads every ``rtl/eel_*.sv`` except
+``scripts/mutants.py draw`` reads every file of ``rtl/eel_core.f`` except
 ``eel_pkg.sv`` and ``eel_core.sv``. Blank lines, comments, declarations,
 assertions and cover statements (including the continuation lines of an
 ``EEL_ASSERT`` call), instance port connections and ``for`` headers are
@@ -85,8 +85,10 @@ the line where it applies.
 Tests
 -----
 
-A row is run against the unit testbench of its file, as listed below. A file
-without a unit testbench would be given the top-level cases ``ctlreg``,
+A row is run against the unit testbench of its file, as listed below. The
+draw takes the testbench named after the file's group in ``rtl/eel_core.f``
+or, if there is none, the one whose Makefile names the file. A file without a
+unit testbench would be given the top-level cases ``ctlreg``,
 ``flow``, ``loop_threads``, ``i_irq`` and ``m_resv``, compared against the
 ISS. A survivor can later be moved to a directed top-level case.
 
@@ -116,7 +118,8 @@ Running
 -------
 
 ``make mutants`` copies ``rtl/`` once into ``build/mutants/snapshot``, so that
-every run sees the same sources, and then runs up to six rows in parallel.
+every run sees the same sources, and then runs as many rows in parallel as the
+machine has cores (``--jobs``), the top-level rows first.
 Each row gets its own copy in ``build/mutants/m<nn>/rtl``. The line is found
 by its old text, because line numbers drift as the RTL changes, and when the
 text occurs more than once the occurrence nearest to the recorded line number
@@ -129,7 +132,10 @@ because a mutant often leaves a signal unused, which is not a build failure
 of interest here.
 
 Every distinct test is also run once on the unmutated snapshot. A mutant
-whose test fails on the snapshot as well cannot be counted as killed.
+whose test fails on the snapshot as well cannot be counted as killed. While
+``rtl/`` still matches the snapshot, these baseline runs use the testbenches
+that ``make test`` built in the same build folder (``--build``), and build
+them there with the plain Verilator if they are missing.
 
 .. list-table::
    :header-rows: 1

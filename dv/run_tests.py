@@ -859,12 +859,14 @@ def main():
         print(format_row(row, known))
 
     finished = []
+    runs_of = {case: case_runs(case.stem, args.quick, args.measure) for case in cases}
+    # cases with the most runs start first to shorten the tail, and report in name order
+    order = sorted(cases, key=lambda case: -len(runs_of[case]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_case, case,
-                               case_runs(case.stem, args.quick, args.measure), tb_bin, iss_bin)
-                   for case in cases]
-        for future in futures:
-            rows, done = future.result()
+        futures = {case: pool.submit(run_case, case, runs_of[case], tb_bin, iss_bin)
+                   for case in order}
+        for case in cases:
+            rows, done = futures[case].result()
             for row in rows:
                 print(format_row(row, known), flush=True)
             results += rows
