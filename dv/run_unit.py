@@ -10,7 +10,8 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
-UNITS = ["decode", "sched", "regfile", "du", "xu", "flow", "ctl", "irq"]
+# longest builds first, so that the last unit to finish is a short one
+UNITS = ["regfile", "sched", "decode", "irq", "ctl", "xu", "flow", "du"]
 
 # a testbench ends each run with a line starting "TB PASS" or "TB FAIL"
 VERDICT = re.compile(r"^(?:TB )?(PASS|FAIL)\b")
