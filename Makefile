@@ -4,6 +4,14 @@ export TMPDIR := /tmp
 BUILD ?= build
 ABS_BUILD := $(abspath $(BUILD))
 JOBS ?= $(shell nproc)
+
+# verilated C++ goes through ccache, kept in the build folder, so that a mutant's build
+# compiles little more than the files its change touches
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(ABS_BUILD)/ccache
+endif
+
 RTL_F := rtl/eel_core.f
 TOP := eel_core
 VERILATOR ?= verilator

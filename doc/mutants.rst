@@ -129,7 +129,9 @@ lint step. For a top-level row the core testbench is built from the copy with
 Verilator and ``dv/run_tests.py`` is given the binary with ``--tb-bin`` and
 its own folder with ``--build``. Verilator runs with ``-Wno-fatal`` added,
 because a mutant often leaves a signal unused, which is not a build failure
-of interest here.
+of interest here. ``make`` compiles the verilated C++ through ccache, with the
+cache in the build folder, so that a mutant's build recompiles mainly the
+files that its change touches.
 
 Every distinct test is also run once on the unmutated snapshot. A mutant
 whose test fails on the snapshot as well cannot be counted as killed. While
