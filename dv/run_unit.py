@@ -10,7 +10,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
-# longest builds first, so that the last unit to finish is a short one
+# longest units first, so that the last one to finish is a short one
 UNITS = ["regfile", "sched", "decode", "irq", "ctl", "xu", "flow", "du"]
 
 # a testbench ends each run with a line starting "TB PASS" or "TB FAIL"
