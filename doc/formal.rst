@@ -10,8 +10,10 @@ concurrent SVA. The same properties are written as concurrent SVA in the RTL
 and run in the Verilator tests.
 
 ``make formal`` runs ``formal/run.sh``, which writes each proof to
-``build/formal/<name>`` and prints one line per proof. Any result other than
-PASS, including a timeout or an undecided induction, fails the run.
+``build/formal/<name>`` (``FORMAL_BUILD``), runs as many proofs at a time as
+the machine has cores (``FORMAL_JOBS``) and prints one line per proof. Any
+result other than PASS, including a timeout or an undecided induction, fails
+the run.
 ``formal/run.sh --faults`` plants one fault per proof in a copy of the RTL
 under ``build/formal/faults`` and expects the proof to fail.
 
