@@ -71,6 +71,40 @@ make lint test elab formal coverage mutants
 
 The Murphi models need `rumur`, which Debian serves under that name.
 
+### CI time
+
+CI must finish `.ci/run` within two hours on a machine with two cores, and
+aims at half an hour. Every runner takes its job count from the cores that it
+may use (`nproc`, or `JOBS=` on the make command line), so a two-core machine
+runs two jobs at a time. Within one build folder, `make test` builds the ISS,
+the plain core and memory unit testbenches and the unit testbenches once, and
+`make coverage` and the baselines of `make mutants` reuse them. Coverage
+builds only its instrumented testbenches. The verilated C++ is compiled
+through ccache, with the cache in the build folder, so a mutant's build
+recompiles little more than the files that its change touches. The four
+proofs run in parallel.
+
+| Target | 2 cores | CPU time | 8 cores (estimate) |
+|---|---|---|---|
+| `lint` | 7 s | 7 s | 7 s |
+| `test` | 392 s | 678 s | 300 s |
+| `elab` | 10 s | 10 s | 10 s |
+| `formal` | 101 s | 131 s | 95 s |
+| `coverage` | 696 s | 1155 s | 300 s |
+| `mutants` | 371 s | 719 s | 120 s |
+| `.ci/run` | 1578 s | 2701 s | 830 s |
+
+The two-core figures come from one run of `taskset -c 2,3 bash .ci/run` with
+an empty HOME on the eight-core development machine. Pinned to two cores, every
+runner used two jobs. Other builds loaded the machine at the same time, so the
+figures are pessimistic. The CPU time is the user and system time of a target
+and all its children. The eight-core figure is estimated from the same run as
+the longest chain of steps that cannot overlap, or the CPU time divided by
+eight where that is larger. It was not measured, because the machine was
+shared. The longest chain of `make test` and `make coverage` is the register
+file unit testbench, whose two configurations each build and then run 100,000
+cycles one after the other.
+
 ## Features
 
 | Feature | Unit | Top-level test |
@@ -124,5 +158,3 @@ The figures of `make formal`, `make coverage` and `make mutants` are in
   on timing.
 - The protocol and replay models leave out parts of the design, which
   `doc/models.rst` lists.
-- The full CI run takes longer than the half hour aimed at, because the
-  coverage and mutation runs each rebuild the core testbench.
