@@ -10,7 +10,8 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
-UNITS = ["decode", "sched", "regfile", "du", "xu", "flow", "ctl", "irq"]
+# longest units first, so that the last one to finish is a short one
+UNITS = ["regfile", "sched", "decode", "irq", "ctl", "xu", "flow", "du"]
 
 # a testbench ends each run with a line starting "TB PASS" or "TB FAIL"
 VERDICT = re.compile(r"^(?:TB )?(PASS|FAIL)\b")
@@ -42,7 +43,8 @@ def run_unit(unit, build):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "unit"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)) or 1,
+                        help="units run in parallel (default: the cores of this machine)")
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
     build = os.path.abspath(args.build)
