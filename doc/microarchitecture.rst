@@ -751,8 +751,11 @@ turn issues the handler's first packet from it. Waiting for the older packets
 keeps a packet that parks from removing a handler packet that has already
 emptied the buffer. A packet in W still counts, and its park, seen in W+1,
 blocks the thread's issue there. This costs no own turn, because W+1 of a
-packet issued in an own turn is never an own turn. Fetch then restarts the thread behind that packet with the
-running loop state of ``eel_flow``. In W, the entry keeps the younger packets
+packet issued in an own turn is never an own turn. In the cycle after the
+handler packet leaves the buffer, fetch restarts the thread behind that packet
+with the running loop state of ``eel_flow`` and shows no head packet for it.
+The restart waits for that cycle because the pop arrives late in the cycle from
+the thread select. In W, the entry keeps the younger packets
 only if the handler packet came from the buffer for the current vector.
 Otherwise ``wdec_o`` marks the micro-op with ``exc``, which removes the younger
 packets, and fetch is redirected to the vector, or to the interrupted packet

@@ -481,11 +481,23 @@ module eel_ctl
 
   // The park and commit inputs follow W by one cycle, so the multiply counts of the W
   // packet are held for one cycle to meet them.
+  // Issue events come late in the cycle from the thread select of eel_sched,
+  // so they are registered before they reach the counter adders.
+  logic issue_q;
+  tid_t issue_tid_q;
+  logic empty_turn_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      macs_w_q <= '0;
+      macs_w_q     <= '0;
+      issue_q      <= 1'b0;
+      issue_tid_q  <= '0;
+      empty_turn_q <= 1'b0;
     end else begin
-      macs_w_q <= perf_macs_i[0] + perf_macs_i[1];
+      macs_w_q     <= perf_macs_i[0] + perf_macs_i[1];
+      issue_q      <= perf_issue_i;
+      issue_tid_q  <= perf_issue_tid_i;
+      empty_turn_q <= perf_empty_i;
     end
   end
 
@@ -504,13 +516,13 @@ module eel_ctl
         empty_q   <= '0;
         retries_q <= '0;
       end else begin
-        if (perf_issue_i) begin
-          issued_q[perf_issue_tid_i] <= issued_q[perf_issue_tid_i] + 32'd1;
+        if (issue_q) begin
+          issued_q[issue_tid_q] <= issued_q[issue_tid_q] + 32'd1;
         end
         if (perf_macs_commit_i) begin
           macs_q <= macs_q + 32'(macs_w_q);
         end
-        if (perf_empty_i) begin
+        if (empty_turn_q) begin
           empty_q <= empty_q + 32'd1;
         end
         if (perf_park_i) begin

@@ -123,6 +123,8 @@ module eel_fetch
   logic    [MaxThreads-1:0]                     pop_hit;
   logic    [MaxThreads-1:0]                     vec_pop;
   logic    [MaxThreads-1:0]                     restart;
+  logic    [MaxThreads-1:0]                     vec_pop_q;
+  logic    [          31:2]                     vec_next_q;
   logic    [MaxThreads-1:0]                     line_want;
   logic    [MaxThreads-1:0]                     req_want;
   logic    [MaxThreads-1:0][        31:0]       req_addr;
@@ -148,7 +150,7 @@ module eel_fetch
     assign redirect_hit[t] = redirect_i.valid && redirect_i.tid == tid_t'(t);
     assign pop_hit[t] = pop_valid_i && pop_tid_i == tid_t'(t);
     assign vec_pop[t] = pop_hit[t] && vec_sel_i[t];
-    assign restart[t] = redirect_hit[t] || vec_pop[t];
+    assign restart[t] = redirect_hit[t] || vec_pop_q[t];
 
     if (t < NUM_THREADS) begin : g_on
       logic              upd_hit;
@@ -165,7 +167,7 @@ module eel_fetch
 
       // after the handler packet leaves the vector buffer the thread goes on
       // behind it with the running loop state of eel_flow
-      assign restart_pc = redirect_hit[t] ? redirect_i.pc[31:2] : vb_pkt_q.next_pc[31:2];
+      assign restart_pc = redirect_hit[t] ? redirect_i.pc[31:2] : vec_next_q;
       assign restart_sa = redirect_hit[t] ? {redirect_i.sa1, redirect_i.sa0} :
                                             {run_i[t][2], run_i[t][0]};
       assign restart_lc = redirect_hit[t] ? {redirect_i.lc1, redirect_i.lc0} :
@@ -353,6 +355,19 @@ module eel_fetch
 
   assign dec_wr = s2_valid_q && !s2_vec_q && !restart[s2_tid_q];
 
+  // The pop from eel_sched arrives late, so a thread restarts behind its
+  // handler packet one cycle after the packet leaves the vector buffer. Its
+  // stale head is hidden in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vec_pop_q  <= '0;
+      vec_next_q <= '0;
+    end else begin
+      vec_pop_q <= vec_pop;
+      if (vec_pop != '0) vec_next_q <= vb_pkt_q.next_pc[31:2];
+    end
+  end
+
   // The queues keep the word count instead of seq_pc, and next_pc is the
   // address of the thread's following packet, found in the queue, the
   // pre-decode register or the front end. Only the low two bits of next_pc,
@@ -436,7 +451,8 @@ module eel_fetch
       else if (s2_valid_q && !s2_vec_q && s2_tid_q == tid_t'(t)) follow_pc[t] = s2_pc_q;
       else follow_pc[t] = t_pc[t];
 
-      head_valid_o[t] = vec_sel_i[t] ? vec_ready_o && vb_tid_q == tid_t'(t) : head_v_q[t];
+      head_valid_o[t] = vec_sel_i[t] ? vec_ready_o && vb_tid_q == tid_t'(t) :
+                                       head_v_q[t] && !vec_pop_q[t];
       head_pkt_o[t] = head_q[t];
       head_pkt_o[t].seq_pc = head_q[t].pc + {27'd0, head_words_q[t], 2'b00};
       head_pkt_o[t].next_pc = {follow_pc[t][31:2], head_low_q[t]};
