@@ -74,6 +74,26 @@ synth:
 synth-unit:
 	EEL_TOP=$(UNIT) EEL_PARAMS="$(PARAMS)" syn/synth.sh $(BUILD)/synth-$(UNIT)
 
+# layout unit by unit, run outside CI, for example make pnr PNR_UNITS=eel_du
+.PHONY: pnr
+PNR_UNITS ?= eel_ctl eel_du eel_sched eel_flow eel_xu eel_fetch eel_regfile
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	mkdir -p $(BUILD)/pnr
+	for unit in $(PNR_UNITS); do \
+	  echo "pnr: $$unit"; \
+	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=2 \
+	    WORK_HOME=$(abspath $(BUILD))/pnr EEL_TOP=$$unit EEL_LAYOUT=1 finish \
+	    >$(BUILD)/pnr/$$unit.log 2>&1 || echo "pnr: the flow stopped on $$unit"; \
+	done
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr $(PNR_UNITS)
+
+# gate-level test of the netlist of make synth, run outside CI
+.PHONY: gatesim
+NETLIST ?= $(BUILD)/synth/orfs/results/asap7/eel_core/base/1_2_yosys.v
+gatesim:
+	$(PYTHON) dv/gate/run.py --netlist $(NETLIST) --build $(BUILD)/gate
+
 # mutation table, run outside CI
 .PHONY: mutants
 mutants:

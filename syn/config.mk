@@ -5,6 +5,7 @@ export PLATFORM = asap7
 # a unit can be synthesized alone with EEL_TOP and EEL_PARAMS
 EEL_TOP ?= eel_core
 EEL_PARAMS ?= NUM_THREADS 4 NUM_GPRS 32
+export EEL_TOP
 export DESIGN_NAME = $(EEL_TOP)
 export DESIGN_NICKNAME = $(EEL_TOP)
 
@@ -34,6 +35,20 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan, used only by later stages
+# Layout runs unit by unit (make pnr), each unit at the size below. The full
+# core and the full-size register file are too large for the router here.
+EEL_LAYOUT_PARAMS_eel_regfile = NUM_THREADS 2 NUM_GPRS 16
+EEL_LAYOUT_PARAMS_eel_xu = SLOT 0
+EEL_LAYOUT_PARAMS_eel_du = PORT 0
+EEL_LAYOUT_PARAMS_eel_fetch = NUM_THREADS 4
+EEL_LAYOUT_PARAMS_eel_sched = NUM_THREADS 4
+EEL_LAYOUT_PARAMS_eel_flow = NUM_THREADS 4
+EEL_LAYOUT_PARAMS_eel_ctl = NUM_THREADS 4
+ifeq ($(EEL_LAYOUT),1)
+export EEL_LAYOUT
+EEL_PARAMS := $(EEL_LAYOUT_PARAMS_$(EEL_TOP))
+endif
+
+# floorplan and placement
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY = 0.60

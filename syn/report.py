@@ -3,18 +3,19 @@ import re
 import sys
 from pathlib import Path
 
+# cell budgets at full size with the trace off
 UNITS = [
-    ("eel_fetch", "u_fetch", 10000),
-    ("eel_sched", "u_sched", 5000),
-    ("eel_regfile", "u_regfile", 45000),
-    ("eel_xu x0", "g_xu[0].u_xu", 12000),
-    ("eel_xu x1", "g_xu[1].u_xu", 12000),
-    ("eel_du d0", "g_du[0].u_du", 5000),
-    ("eel_du d1", "g_du[1].u_du", 5000),
-    ("eel_flow", "u_flow", 4000),
-    ("eel_ctl", "u_ctl", 5000),
+    ("eel_fetch", "u_fetch", 30000),
+    ("eel_sched", "u_sched", 10000),
+    ("eel_regfile", "u_regfile", 110000),
+    ("eel_xu x0", "g_xu[0].u_xu", 28000),
+    ("eel_xu x1", "g_xu[1].u_xu", 28000),
+    ("eel_du d0", "g_du[0].u_du", 9000),
+    ("eel_du d1", "g_du[1].u_du", 9000),
+    ("eel_flow", "u_flow", 15000),
+    ("eel_ctl", "u_ctl", 8000),
 ]
-TOTAL_BUDGET = 105000
+TOTAL_BUDGET = 240000
 
 # Stage of the logic in front of a register, from the register name. A register
 # named for stage N holds the packet of stage N, so its input is built in the
@@ -42,11 +43,11 @@ def read(out, name):
     return path.read_text()
 
 
-def unit_of(name):
+def unit_of(name, top="eel_core"):
     for label, path, _ in UNITS:
-        if name.startswith(path + "/") or f"eel_core.{path}" in name:
+        if name.startswith(path + "/"):
             return label
-    return "eel_core"
+    return top
 
 
 def stage_of(pin):
@@ -62,22 +63,42 @@ def stage_of(pin):
     return "other"
 
 
-def cell_counts(stat):
-    # the hierarchy table lists the cells of each module without its submodules
-    table = stat.split("=== design hierarchy ===", 1)
-    if len(table) < 2:
-        # a unit without submodules has no hierarchy table
-        blocks = re.findall(r"^=== (eel_\S+) ===$.*?^\s+(\d+)\s+\S+\s+cells$", stat, re.M | re.S)
-        if len(blocks) != 1:
-            fail("synth_stat.txt has no design hierarchy")
-        return {blocks[0][0]: int(blocks[0][1])}
-    counts = {}
-    for line in table[1].splitlines()[5:]:
-        row = re.match(r"^\s+(\d+)\s+\S+\s+(eel_\S+)$", line)
-        if not row:
-            break
-        counts[row.group(2)] = int(row.group(1))
-    return counts
+def module_tree(stat):
+    # every module block gives its own cells and its submodule instances
+    local = {}
+    children = {}
+    for block in re.split(r"^=== ", stat, flags=re.M)[1:]:
+        name, _, body = block.partition(" ===\n")
+        if name == "design hierarchy":
+            continue
+        count = re.search(r"^\s+(\d+)\s+\S+\s+cells$", body, re.M)
+        if not count:
+            fail(f"no cell count for module {name} in synth_stat.txt")
+        local[name] = int(count.group(1))
+        children[name] = []
+        listed = re.search(r"^\s+\d+\s+-\s+submodules\n((?:\s+\d+\s+-\s+\S+\n?)*)", body, re.M)
+        if listed:
+            for line in listed.group(1).splitlines():
+                number, _, child = line.split()
+                children[name].append((child, int(number)))
+    if not local:
+        fail("no module found in synth_stat.txt")
+    for name, subs in children.items():
+        for child, _ in subs:
+            if child not in local:
+                fail(f"submodule {child} of {name} has no block in synth_stat.txt")
+    return local, children
+
+
+def total_cells(module, local, children):
+    return local[module] + sum(number * total_cells(child, local, children)
+                               for child, number in children[module])
+
+
+def instance_path(module, top):
+    # slang names each elaborated module after its instance, as type$top.path
+    _, _, path = module.partition("$")
+    return path[len(top) + 1:] if path.startswith(top + ".") else path
 
 
 def main():
@@ -88,45 +109,56 @@ def main():
     yosys_log = read(out, "yosys.log")
     summary = read(out, "sta_summary.txt")
     endpoints = read(out, "sta_endpoints.tsv")
-    ok = True
 
-    # cells per unit
-    counts = cell_counts(stat)
-    if not counts:
-        fail("no module found in synth_stat.txt")
+    # cells per unit, by instance path below the top
+    local, children = module_tree(stat)
+    if top not in local:
+        fail(f"no block for {top} in synth_stat.txt")
+    total = total_cells(top, local, children)
     if top != "eel_core":
-        if top not in counts:
-            fail(f"no total for {top} in synth_stat.txt")
-        print(f"Cells of {top}: {counts[top]}")
-        for module, cells in sorted(counts.items(), key=lambda item: -item[1]):
-            if module != top:
-                print(f"  {module:<40}{cells:>9}")
-        timing_report(out, stat, check, yosys_log, summary, endpoints)
+        print(f"Cells of {top}: {total}")
+        rows = []
+        pending = [(child, number) for child, number in children[top]]
+        while pending:
+            module, number = pending.pop()
+            rows.append((module, number * total_cells(module, local, children)))
+            pending.extend((child, number * count) for child, count in children[module])
+        for module, cells in sorted(rows, key=lambda row: -row[1]):
+            print(f"  {module:<40}{cells:>9}")
+        timing_report(out, top, stat, check, yosys_log, summary, endpoints)
         return
     load = read(out, "sta_port_load.txt")
     retry = read(out, "sta_port_retry.txt")
+    replay = read(out, "sta_port_replay.txt")
+    through_file = out / "sta_port_through.tsv"
+    if not through_file.is_file():
+        fail("report sta_port_through.tsv is missing")
+    through = through_file.read_text()
     per_unit = {label: 0 for label, _, _ in UNITS}
-    per_unit["eel_core"] = 0
-    total = counts.pop("eel_core", None)
-    if total is None:
-        fail("no total for eel_core in synth_stat.txt")
-    for module, cells in counts.items():
-        per_unit[unit_of(module)] += cells
-    per_unit["eel_core"] = total - sum(per_unit.values())
+    paths = {path: label for label, path, _ in UNITS}
+    for module, number in children[top]:
+        path = instance_path(module, top)
+        if path not in paths:
+            fail(f"instance {path} ({module}) of {top} is not a known unit")
+        per_unit[paths[path]] += number * total_cells(module, local, children)
+    missing = [label for label, path, _ in UNITS if per_unit[label] == 0]
+    if missing:
+        fail(f"no cells found for {', '.join(missing)}")
     print("Cells per unit")
     print(f"  {'unit':<14}{'cells':>9}{'budget':>9}{'ratio':>8}")
     for label, _, budget in UNITS:
         print(f"  {label:<14}{per_unit[label]:>9}{budget:>9}{per_unit[label] / budget:>8.2f}")
-    print(f"  {'top wiring':<14}{per_unit['eel_core']:>9}")
+    print(f"  {'top wiring':<14}{local[top]:>9}")
     print(f"  {'total':<14}{total:>9}{TOTAL_BUDGET:>9}{total / TOTAL_BUDGET:>8.2f}")
-    ok = timing_report(out, stat, check, yosys_log, summary, endpoints, fatal=False)
+    ok = timing_report(out, top, stat, check, yosys_log, summary, endpoints, fatal=False)
 
-    # the two port paths
+    # port-to-flop paths
     print()
     print("Port-to-flop paths")
     for title, name, text in (("load data to E1 operands", "sta_port_load.txt", load),
-                              ("retry code to commit enables", "sta_port_retry.txt", retry)):
-        row = (out / (name + ".tsv"))
+                              ("retry code to commit enables", "sta_port_retry.txt", retry),
+                              ("response code to DU replay entries", "sta_port_replay.txt", replay)):
+        row = out / (name + ".tsv")
         if text.startswith("no path found") or not row.is_file():
             print(f"  {title}: no path found")
             ok = False
@@ -134,11 +166,22 @@ def main():
         start, end, slack = row.read_text().strip().split("\t")
         print(f"  {title}: slack {float(slack):.1f}  {start} -> {end}")
 
+    # An input must not reach an output in the same cycle.
+    rows = [line.split("\t") for line in through.splitlines() if line.strip()]
+    if any(len(row) != 3 for row in rows):
+        fail("sta_port_through.tsv has a malformed line")
+    print()
+    print(f"Input-to-output paths: {len(rows)}")
+    for start, end, slack in rows:
+        print(f"  {start} -> {end}  slack {float(slack):.1f}")
+    if rows:
+        ok = False
+
     if not ok:
         fail("a check failed (see above)")
 
 
-def timing_report(out, stat, check, yosys_log, summary, endpoints, fatal=True):
+def timing_report(out, top, stat, check, yosys_log, summary, endpoints, fatal=True):
     ok = True
 
     # latches and loops
@@ -169,32 +212,64 @@ def timing_report(out, stat, check, yosys_log, summary, endpoints, fatal=True):
     print(f"  worst slack {float(worst.group(1)):.1f}")
     print(f"  WNS {float(wns.group(1)):.1f}")
     print(f"  TNS {float(tns.group(1)):.1f}")
+    if top == "eel_core":
+        cycle = read(out, "sta_cycle.txt")
+        cycle_worst = re.search(r"^worst slack max (-?[\d.]+)", cycle, re.M)
+        cycle_tns = re.search(r"^tns max (-?[\d.]+)", cycle, re.M)
+        if not (cycle_worst and cycle_tns):
+            fail("sta_cycle.txt is incomplete")
+        print(f"  without the input-to-output limit: worst slack {float(cycle_worst.group(1)):.1f}, "
+              f"TNS {float(cycle_tns.group(1)):.1f}")
 
     # worst paths by stage and unit
     paths = []
     for line in endpoints.splitlines():
         fields = line.split("\t")
-        if len(fields) == 3:
-            paths.append((fields[0], fields[1], float(fields[2])))
+        if len(fields) != 3:
+            fail(f"unparsed line in sta_endpoints.tsv: {line}")
+        paths.append((fields[0], fields[1], float(fields[2])))
     if not paths:
         fail("no timed endpoint found")
     failing = [p for p in paths if p[2] < 0]
     print(f"  failing endpoints {len(failing)} of {len(paths)}")
 
+    def key_of(end):
+        stage = stage_of(end)
+        return ("output" if stage == "port" else stage, unit_of(end, top))
+
     groups = {}
+    counts = {}
     for start, end, slack in paths:
-        stage = "output" if stage_of(end) == "port" else stage_of(end)
-        key = (stage, unit_of(end))
+        key = key_of(end)
         if key not in groups or slack < groups[key][2]:
             groups[key] = (start, end, slack)
+        counts[key] = counts.get(key, 0) + (slack < 0)
+    stages = STAGE_ORDER + ["output"]
+
+    # The S and R rows are always printed. The full core must have both.
     print()
-    print("Worst setup path per stage and unit (stage of the logic, by end register)")
-    order = {name: i for i, name in enumerate(STAGE_ORDER + ["output"])}
-    for key in sorted(groups, key=lambda k: (order.get(k[0], 99), k[1])):
+    print("Worst setup path per stage (stage of the logic, by end register)")
+    for stage in stages:
+        keys = [key for key in groups if key[0] == stage]
+        if not keys:
+            if stage in ("S", "R"):
+                print(f"  {stage:<6} no endpoint found")
+                if top == "eel_core":
+                    ok = False
+            continue
+        key = min(keys, key=lambda k: groups[k][2])
         start, end, slack = groups[key]
-        count = sum(1 for s, e, sl in failing
-                    if (("output" if stage_of(e) == "port" else stage_of(e)), unit_of(e)) == key)
-        print(f"  {key[0]:<6} {key[1]:<12} {slack:>8.1f} {count:>6} failing  {start} -> {end}")
+        count = sum(counts[k] for k in keys)
+        print(f"  {stage:<6} {key[1]:<12} {slack:>8.1f} {count:>6} failing  {start} -> {end}")
+
+    if top != "eel_core":
+        return ok
+    print()
+    print("Worst setup path per stage and unit")
+    order = {name: i for i, name in enumerate(stages)}
+    for key in sorted(groups, key=lambda k: (order[k[0]], k[1])):
+        start, end, slack = groups[key]
+        print(f"  {key[0]:<6} {key[1]:<12} {slack:>8.1f} {counts[key]:>6} failing  {start} -> {end}")
     if fatal and not ok:
         fail("a check failed (see above)")
     return ok

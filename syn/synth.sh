@@ -3,6 +3,8 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(realpath -m "${1:-$root/build/synth}")
+# with --timing-only, the netlist already in the output folder is timed again
+timing_only=${2:-}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 top=${EEL_TOP:-eel_core}
 params=${EEL_PARAMS:-NUM_THREADS 4 NUM_GPRS 32}
@@ -17,12 +19,15 @@ rm -f "$out"/sta_*.txt "$out"/sta_*.tsv "$out"/summary.txt
 
 # synthesis
 start=$(date +%s)
-if ! make "${flow_args[@]}" synth >"$out/flow.log" 2>&1; then
+if [ "$timing_only" = --timing-only ]; then
+  echo "synth: synthesis skipped, timing the netlist in $out/orfs"
+elif ! make "${flow_args[@]}" synth >"$out/flow.log" 2>&1; then
   tail -n 40 "$out/flow.log"
   echo "synth: the flow failed, see $out/flow.log" >&2
   exit 1
+else
+  echo "synth: synthesis took $(($(date +%s) - start)) s"
 fi
-echo "synth: synthesis took $(($(date +%s) - start)) s"
 
 variant=$(make -s "${flow_args[@]}" print-FLOW_VARIANT | sed -n 's/^FLOW_VARIANT: //p')
 results=$out/orfs/results/asap7/$top/$variant
@@ -99,10 +104,77 @@ write_paths $out/sta_endpoints.tsv [find_timing_paths -path_delay max \
 report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} \
   -digits 1 > $out/sta_worst.txt
 
-# the two port-to-flop paths of the full core
+# every unit port bit, with the timing of the pin that drives its net
+proc write_boundary {file} {
+  set stream [open $file w]
+  foreach cell [get_cells *] {
+    if {![get_property $cell is_hierarchical]} {
+      continue
+    }
+    foreach pin [get_pins -of_objects $cell] {
+      set net [get_nets -of_objects $pin]
+      set driver ""
+      set kind none
+      if {$net ne ""} {
+        set connected [$net connected_pin_iterator]
+        while {[$connected has_next]} {
+          set other [$connected next]
+          set name [get_full_name $other]
+          set direction [get_property $other direction]
+          if {[$other is_leaf] && $direction eq "output"} {
+            set driver $other
+            set kind [get_full_name [get_cells -of_objects $other]]
+          } elseif {[string first / $name] < 0 && $direction eq "input"} {
+            set driver $other
+            set kind port
+          } elseif {[string first / $name] < 0 && $direction eq "output"} {
+            set output 1
+          }
+        }
+        $connected finish
+      }
+      if {[info exists output]} {
+        set kind "$kind core_output"
+        unset output
+      }
+      set timing {- - - -}
+      if {$driver ne "" && $kind ne "port"} {
+        set vertex [lindex [$driver vertices] 0]
+        set late [sta::vertex_worst_arrival_path $vertex max]
+        set early [sta::vertex_worst_arrival_path $vertex min]
+        if {$late ne "" && $late ne "NULL" && $early ne "" && $early ne "NULL"} {
+          set timing [list [expr {[$late arrival] * 1e12}] [get_property $driver slack_max] \
+                        [expr {[$early arrival] * 1e12}] [get_property $driver slack_min]]
+        }
+      }
+      set driver_name [expr {$driver eq "" ? "-" : [get_full_name $driver]}]
+      puts $stream [join [concat [list [get_full_name $pin] [get_property $pin direction] \
+                                   $driver_name $kind] $timing] "\t"]
+    }
+  }
+  close $stream
+}
+
+# port paths of the full core
 if {$env(STA_TOP) eq "eel_core"} {
   report_port_path $out/sta_port_load.txt [rsp_bits 0 63] {u_regfile/.*opnd_o}
   report_port_path $out/sta_port_retry.txt [rsp_bits 64 65] {u_regfile/.*value_q}
+  report_port_path $out/sta_port_replay.txt [rsp_bits 64 65] {u_du/(done|kept)_q}
+
+  set data_inputs {}
+  foreach port [all_inputs -no_clocks] {
+    if {[get_full_name $port] ne "rst_ni"} {
+      lappend data_inputs $port
+    }
+  }
+  write_paths $out/sta_port_through.tsv [find_timing_paths -from $data_inputs -to [all_outputs] \
+    -path_delay max -group_path_count 1000 -endpoint_path_count 1 -sort_by_slack]
+
+  # the unit budgets come from the cycle paths alone
+  unset_path_exceptions -setup -from $data_inputs -to [all_outputs]
+  report_worst_slack -max -digits 1 > $out/sta_cycle.txt
+  report_tns -digits 1 >> $out/sta_cycle.txt
+  write_boundary $out/sta_boundary.tsv
 }
 TCL
 

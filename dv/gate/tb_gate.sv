@@ -1,0 +1,456 @@
+`timescale 1ns / 10ps
+
+module tb_gate;
+  import eel_pkg::*;
+
+  localparam int unsigned ImemWords = 32'h4000;
+  localparam int unsigned TcmBytes = 32'h0004_0000;
+  localparam logic [31:0] L2Base = 32'h1000_0000;
+  localparam int unsigned L2Bytes = 32'h0010_0000;
+  localparam int unsigned ResetCycles = 10;
+  localparam int unsigned AxiTimeout = 2000;
+
+  localparam logic [AxiAddrW-1:0] RegSched = 'h004;
+  localparam logic [AxiAddrW-1:0] ThreadBase = 'h400;
+  localparam logic [AxiAddrW-1:0] ThreadCtrl = 'h000;
+  localparam logic [AxiAddrW-1:0] ThreadState = 'h004;
+  localparam logic [AxiAddrW-1:0] ThreadPc = 'h008;
+  localparam logic [AxiAddrW-1:0] ThreadGpr = 'h080;
+  localparam logic [AxiAddrW-1:0] ThreadCr = 'h100;
+  localparam logic [31:0] CtrlStart = 32'h1;
+  localparam logic [31:0] CtrlHalt = 32'h2;
+  localparam logic [1:0] StateHalted = 2'd0;
+  localparam logic [1:0] StateWaiting = 2'd2;
+  localparam int unsigned NumGprs = 32;
+  localparam int unsigned LastCr = 18;
+  localparam int unsigned PcCr = 11;
+
+  logic clk;
+  logic rst_n;
+
+  imem_req_t imem_req;
+  imem_rsp_t imem_rsp;
+  dmem_req_t [NumPorts-1:0] dmem_req;
+  dmem_rsp_t [NumPorts-1:0] dmem_rsp;
+  logic [MaxThreads-1:0] dmem_wake;
+  logic [NumIrq-1:0] irq;
+  trace_t trace;
+
+  logic awvalid;
+  logic awready;
+  logic [AxiAddrW-1:0] awaddr;
+  logic wvalid;
+  logic wready;
+  logic [31:0] wdata;
+  logic [3:0] wstrb;
+  logic bvalid;
+  logic bready;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [AxiAddrW-1:0] araddr;
+  logic rvalid;
+  logic rready;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+
+  eel_core u_core (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .imem_req_o     (imem_req),
+      .imem_rsp_i     (imem_rsp),
+      .dmem_req_o     (dmem_req),
+      .dmem_rsp_i     (dmem_rsp),
+      .dmem_wake_i    (dmem_wake),
+      .irq_i          (irq),
+      .s_axi_awvalid_i(awvalid),
+      .s_axi_awready_o(awready),
+      .s_axi_awaddr_i (awaddr),
+      .s_axi_wvalid_i (wvalid),
+      .s_axi_wready_o (wready),
+      .s_axi_wdata_i  (wdata),
+      .s_axi_wstrb_i  (wstrb),
+      .s_axi_bvalid_o (bvalid),
+      .s_axi_bready_i (bready),
+      .s_axi_bresp_o  (bresp),
+      .s_axi_arvalid_i(arvalid),
+      .s_axi_arready_o(arready),
+      .s_axi_araddr_i (araddr),
+      .s_axi_rvalid_o (rvalid),
+      .s_axi_rready_i (rready),
+      .s_axi_rdata_o  (rdata),
+      .s_axi_rresp_o  (rresp),
+      .trace_o        (trace)
+  );
+
+  integer errors = 0;
+  bit hung = 1'b0;
+  integer cycle = 0;
+  integer max_cycles = 200000;
+  integer out_file;
+
+  task automatic error(input string message);
+    errors = errors + 1;
+    $display("GATE ERROR cycle %0d: %s", cycle, message);
+  endtask
+
+  // The netlist has no delays, so its outputs change in the time step of the
+  // rising edge. The testbench drives its inputs at the falling edge and
+  // samples the outputs 2 ns later, once they have settled.
+  localparam int unsigned Settle = 2;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  event sample;
+  always @(negedge clk) begin
+    #(Settle);
+    ->sample;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      error("watchdog");
+      $display("GATE FAIL");
+      $finish;
+    end
+  end
+
+  // control outputs known from the end of reset
+  always @(sample) begin
+    if (rst_n) begin
+      if ($isunknown(imem_req.valid)) error("imem_req_o.valid is unknown");
+      for (int p = 0; p < NumPorts; p++) begin
+        if ($isunknown(dmem_req[p].valid)) error($sformatf("dmem_req_o[%0d].valid is unknown", p));
+      end
+      if ($isunknown({awready, wready, bvalid, arready, rvalid})) begin
+        error($sformatf("AXI outputs unknown: awready %b wready %b bvalid %b arready %b rvalid %b",
+                        awready, wready, bvalid, arready, rvalid));
+      end
+      if (errors > 20) begin
+        $display("GATE FAIL");
+        $finish;
+      end
+    end
+  end
+
+  // instruction memory, answered two cycles after the request
+  logic [31:0] imem_words[ImemWords];
+  imem_rsp_t imem_stage[2];
+
+  always @(negedge clk) begin
+    imem_rsp = rst_n ? imem_stage[1] : '0;
+  end
+
+  always @(sample) begin
+    imem_rsp_t answer;
+    answer = '0;
+    if (rst_n && imem_req.valid === 1'b1) begin
+      answer.valid = 1'b1;
+      if ($isunknown(imem_req.addr)) begin
+        error($sformatf("fetch address %h is unknown", imem_req.addr));
+      end else if (imem_req.addr >= 4 * ImemWords) begin
+        answer.code = RSP_ERROR;
+      end else begin
+        answer.code = RSP_OK;
+        answer.data = {imem_words[imem_req.addr[15:2]+3], imem_words[imem_req.addr[15:2]+2],
+                       imem_words[imem_req.addr[15:2]+1], imem_words[imem_req.addr[15:2]]};
+      end
+    end
+    imem_stage[1] = rst_n ? imem_stage[0] : '0;
+    imem_stage[0] = answer;
+  end
+
+  // data memory, every access answered OK two cycles later unless unmapped
+  logic [7:0] tcm[TcmBytes];
+  logic [7:0] l2[L2Bytes];
+  dmem_rsp_t [NumPorts-1:0] dmem_stage[2];
+
+  function automatic int unsigned size_bytes(input mem_size_e size);
+    case (size)
+      SZ_B: return 1;
+      SZ_H: return 2;
+      SZ_W: return 4;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic bit mapped(input logic [31:0] addr, input int unsigned bytes);
+    if (addr + bytes <= TcmBytes) return 1'b1;
+    return addr >= L2Base && addr - L2Base + bytes <= L2Bytes;
+  endfunction
+
+  function automatic logic [7:0] read_byte(input logic [31:0] addr);
+    if (addr < TcmBytes) return tcm[addr];
+    return l2[addr-L2Base];
+  endfunction
+
+  task automatic write_byte(input logic [31:0] addr, input logic [7:0] data);
+    if (addr < TcmBytes) tcm[addr] = data;
+    else l2[addr-L2Base] = data;
+  endtask
+
+  always @(negedge clk) begin
+    dmem_rsp = rst_n ? dmem_stage[1] : '0;
+  end
+
+  // The loads of a cycle are served before its stores, as the memory
+  // system does for the two ports of one packet.
+  always @(sample) begin
+    dmem_rsp_t answer[NumPorts];
+    for (int p = 0; p < NumPorts; p++) begin
+      dmem_req_t req;
+      dmem_rsp_t port_answer;
+      logic [63:0] data;
+      req = dmem_req[p];
+      port_answer = '0;
+      data = '0;
+      if (rst_n && req.valid === 1'b1) begin
+        port_answer.valid = 1'b1;
+        if ($isunknown({req.addr, req.size, req.we})) begin
+          error($sformatf("data request on port %0d with unknown fields: we %b size %b addr %h",
+                          p, req.we, req.size, req.addr));
+        end else if (!mapped(req.addr, size_bytes(req.size))) begin
+          port_answer.code = RSP_ERROR;
+        end else begin
+          port_answer.code = RSP_OK;
+          if (!req.we) begin
+            for (int i = 0; i < size_bytes(req.size); i++) begin
+              data = data | (64'(read_byte(req.addr + i)) << (8 * i));
+            end
+          end
+          port_answer.rdata = data;
+        end
+      end
+      answer[p] = port_answer;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      dmem_req_t req;
+      req = dmem_req[p];
+      if (rst_n && req.valid === 1'b1 && req.we === 1'b1 && !$isunknown({req.addr, req.size})
+          && mapped(req.addr, size_bytes(req.size))) begin
+        for (int i = 0; i < size_bytes(req.size); i++) begin
+          write_byte(req.addr + i, 8'(req.wdata >> (8 * i)));
+        end
+      end
+    end
+    dmem_stage[1] = rst_n ? dmem_stage[0] : '0;
+    dmem_stage[0] = {answer[1], answer[0]};
+  end
+
+  // AXI master, a transfer completes at the rising edge after a sample that
+  // sees valid and ready
+  task automatic axi_write(input logic [AxiAddrW-1:0] addr, input logic [31:0] data);
+    int unsigned wait_cycles;
+    bit address_done;
+    bit data_done;
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr = addr;
+    wvalid = 1'b1;
+    wdata = data;
+    wstrb = 4'hf;
+    address_done = 1'b0;
+    data_done = 1'b0;
+    wait_cycles = 0;
+    while (!(address_done && data_done)) begin
+      @(sample);
+      if (awvalid && awready === 1'b1) address_done = 1'b1;
+      if (wvalid && wready === 1'b1) data_done = 1'b1;
+      @(negedge clk);
+      if (address_done) awvalid = 1'b0;
+      if (data_done) wvalid = 1'b0;
+      wait_cycles++;
+      if (wait_cycles > AxiTimeout) begin
+        error($sformatf("AXI write of %03h hangs", addr));
+        hung = 1'b1;
+        return;
+      end
+    end
+    bready = 1'b1;
+    forever begin
+      @(sample);
+      if (bvalid === 1'b1) break;
+      wait_cycles++;
+      if (wait_cycles > AxiTimeout) begin
+        error($sformatf("AXI write response of %03h hangs", addr));
+        hung = 1'b1;
+        return;
+      end
+    end
+    if (bresp !== 2'd0) error($sformatf("AXI write of %03h answers %0d", addr, bresp));
+    @(negedge clk);
+    bready = 1'b0;
+  endtask
+
+  task automatic axi_read(input logic [AxiAddrW-1:0] addr, output logic [31:0] data);
+    int unsigned wait_cycles;
+    @(negedge clk);
+    arvalid = 1'b1;
+    araddr = addr;
+    wait_cycles = 0;
+    forever begin
+      @(sample);
+      if (arready === 1'b1) break;
+      wait_cycles++;
+      if (wait_cycles > AxiTimeout) begin
+        error($sformatf("AXI read of %03h hangs", addr));
+        hung = 1'b1;
+        data = 'x;
+        return;
+      end
+    end
+    @(negedge clk);
+    arvalid = 1'b0;
+    rready = 1'b1;
+    forever begin
+      @(sample);
+      if (rvalid === 1'b1) break;
+      wait_cycles++;
+      if (wait_cycles > AxiTimeout) begin
+        error($sformatf("AXI read data of %03h hangs", addr));
+        hung = 1'b1;
+        data = 'x;
+        return;
+      end
+    end
+    data = rdata;
+    if (rresp !== 2'd0) error($sformatf("AXI read of %03h answers %0d", addr, rresp));
+    @(negedge clk);
+    rready = 1'b0;
+  endtask
+
+  function automatic logic [AxiAddrW-1:0] thread_reg(input int tid, input logic [AxiAddrW-1:0] offset);
+    return ThreadBase + AxiAddrW'(tid * 'h200) + offset;
+  endfunction
+
+  task automatic wait_state(input int tid, input logic [1:0] state);
+    logic [31:0] value;
+    do begin
+      axi_read(thread_reg(tid, ThreadState), value);
+      if (hung) return;
+      repeat (8) @(posedge clk);
+    end while (value[1:0] !== state);
+  endtask
+
+  // image
+  string dir;
+  string out_name;
+  integer mode = 0;
+  bit started[MaxThreads];
+  logic [31:0] start_pc[MaxThreads];
+
+  task automatic load_image();
+    integer file;
+    integer tid;
+    logic [31:0] addr;
+    logic [31:0] word;
+    for (int i = 0; i < ImemWords; i++) imem_words[i] = 32'h0;
+    for (int i = 0; i < TcmBytes; i++) tcm[i] = 8'h00;
+    for (int i = 0; i < L2Bytes; i++) l2[i] = 8'h00;
+    $readmemh({dir, "/imem.hex"}, imem_words);
+    file = $fopen({dir, "/dmem.txt"}, "r");
+    if (file == 0) begin
+      error("no dmem.txt");
+      return;
+    end
+    while ($fscanf(file, "%h %h\n", addr, word) == 2) begin
+      for (int i = 0; i < 4; i++) write_byte(addr + i, word[8*i+:8]);
+    end
+    $fclose(file);
+    file = $fopen({dir, "/threads.txt"}, "r");
+    if (file == 0) begin
+      error("no threads.txt");
+      return;
+    end
+    while ($fscanf(file, "%d %h\n", tid, addr) == 2) begin
+      started[tid] = 1'b1;
+      start_pc[tid] = addr;
+    end
+    $fclose(file);
+  endtask
+
+  task automatic dump_memory();
+    logic [31:0] word;
+    for (int i = 0; i < TcmBytes; i += 4) begin
+      word = {tcm[i+3], tcm[i+2], tcm[i+1], tcm[i]};
+      if (word !== 32'h0) $fdisplay(out_file, "M %08h %08h", i, word);
+    end
+    for (int i = 0; i < L2Bytes; i += 4) begin
+      word = {l2[i+3], l2[i+2], l2[i+1], l2[i]};
+      if (word !== 32'h0) $fdisplay(out_file, "M %08h %08h", L2Base + i, word);
+    end
+  endtask
+
+  task automatic read_registers(input int tid);
+    logic [31:0] value;
+    axi_write(thread_reg(tid, ThreadCtrl), CtrlHalt);
+    wait_state(tid, StateHalted);
+    axi_read(thread_reg(tid, ThreadPc), value);
+    $fdisplay(out_file, "T%0d pc=%08h", tid, value);
+    for (int n = 0; n < NumGprs; n++) begin
+      axi_read(thread_reg(tid, ThreadGpr + AxiAddrW'(4 * n)), value);
+      $fdisplay(out_file, "T%0d r%0d=%08h", tid, n, value);
+    end
+    for (int n = 0; n <= LastCr; n++) begin
+      if (n == PcCr) continue;
+      axi_read(thread_reg(tid, ThreadCr + AxiAddrW'(4 * n)), value);
+      $fdisplay(out_file, "T%0d c%0d=%08h", tid, n, value);
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    irq = '0;
+    dmem_wake = '0;
+    awvalid = 1'b0;
+    awaddr = '0;
+    wvalid = 1'b0;
+    wdata = '0;
+    wstrb = '0;
+    bready = 1'b0;
+    arvalid = 1'b0;
+    araddr = '0;
+    rready = 1'b0;
+    foreach (started[t]) started[t] = 1'b0;
+
+    if (!$value$plusargs("dir=%s", dir) || !$value$plusargs("out=%s", out_name)) begin
+      $display("GATE FAIL +dir and +out are required");
+      $finish;
+    end
+    void'($value$plusargs("mode=%d", mode));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    out_file = $fopen(out_name, "w");
+    load_image();
+
+    repeat (ResetCycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    $display("GATE INFO reset released at cycle %0d", cycle);
+
+    // start the threads of the image
+    axi_write(RegSched, 32'(mode));
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (!started[t]) continue;
+      axi_write(thread_reg(t, ThreadPc), start_pc[t]);
+      axi_write(thread_reg(t, ThreadCtrl), CtrlStart);
+    end
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (started[t]) wait_state(t, StateWaiting);
+    end
+    $display("GATE INFO every thread waits at cycle %0d", cycle);
+
+    // results through the debug window and the memory
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (started[t] && !hung) read_registers(t);
+    end
+    dump_memory();
+    $fclose(out_file);
+    $display("GATE INFO finished at cycle %0d", cycle);
+    if (errors == 0) $display("GATE PASS cycles=%0d", cycle);
+    else $display("GATE FAIL");
+    $finish;
+  end
+
+endmodule

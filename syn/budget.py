@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+import argparse
+import math
+import re
+import sys
+from pathlib import Path
+
+PERIOD = 2500.0
+CORE_INPUT = (1000.0, 0.0)
+CORE_OUTPUT = (1000.0, 0.0)
+
+# the instance whose timing sets each unit's budgets
+INSTANCES = [
+    ("eel_fetch", "u_fetch"),
+    ("eel_sched", "u_sched"),
+    ("eel_regfile", "u_regfile"),
+    ("eel_xu", "g_xu[0].u_xu"),
+    ("eel_du", "g_du[0].u_du"),
+    ("eel_flow", "u_flow"),
+    ("eel_ctl", "u_ctl"),
+]
+BEGIN = "# begin budgets"
+END = "# end budgets"
+
+
+def fail(message):
+    print(f"budget: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def number(text):
+    value = float(text)
+    return value if abs(value) < 1e20 else math.inf
+
+
+def bit_budget(direction, kind, timing):
+    """Return (max, min, setup slack, hold slack, source) of one port bit."""
+    core = CORE_INPUT if direction == "input" else CORE_OUTPUT
+    # a bit driven by a core input or driving a core output keeps the core budget
+    if kind == "port" or "core_output" in kind.split():
+        return core[0], core[1], math.inf, math.inf, "core"
+    if timing is None or timing[1] == math.inf:
+        # a constant or unused bit carries no path
+        return core[0], core[1], math.inf, math.inf, "free"
+    arrival_max, slack_max, arrival_min, slack_min = timing
+
+    # Split the setup time of the worst path through the net in proportion to
+    # the delay on either side, so that both units see the full-core slack.
+    share = min(max(arrival_max / (PERIOD - slack_max), 0.0), 1.0)
+    late = PERIOD * share if direction == "input" else PERIOD * (1.0 - share)
+
+    # Half of the hold slack goes to either side.
+    early = core[1]
+    if slack_min != math.inf:
+        early = arrival_min - slack_min / 2
+        if direction == "output":
+            early = -early
+    return late, early, slack_max, slack_min, "timed"
+
+
+def read_boundary(path):
+    ports = {}
+    for line in path.read_text().splitlines():
+        fields = line.split("\t")
+        if len(fields) != 8:
+            fail(f"unparsed line in {path.name}: {line}")
+        pin, direction, _, kind = fields[:4]
+        match = re.fullmatch(r"(.+)/([A-Za-z0-9_]+)(?:\[(\d+)\])?", pin)
+        if not match:
+            fail(f"unparsed pin {pin}")
+        instance, port, _ = match.groups()
+        timing = None
+        if fields[4] != "-":
+            timing = tuple(number(field) for field in fields[4:])
+        ports.setdefault(instance, {}).setdefault((port, direction), []).append(
+            bit_budget(direction, kind, timing))
+    return ports
+
+
+def port_budget(bits, direction):
+    # the most critical bit sets the value, and bits driven by a core port keep the core's
+    timed = [bit for bit in bits if bit[4] == "timed"]
+    core = [bit for bit in bits if bit[4] == "core"]
+    if not timed:
+        default = CORE_INPUT if direction == "input" else CORE_OUTPUT
+        return round(default[0]), round(default[1])
+    setup = min(timed, key=lambda bit: bit[2])
+    hold = min(timed, key=lambda bit: bit[3])
+    late = max([setup[0]] + [bit[0] for bit in core])
+    early = min([hold[1]] + [bit[1] for bit in core])
+    return round(late), round(early)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("boundary", type=Path, help="sta_boundary.tsv of the full core")
+    parser.add_argument("--sdc", type=Path, help="constraint file whose budget block is rewritten")
+    parser.add_argument("--rst", action="store_true", help="print the unit-to-unit budgets as a table")
+    args = parser.parse_args()
+    if not args.boundary.is_file():
+        fail(f"{args.boundary} is missing")
+    ports = read_boundary(args.boundary)
+
+    table = {}
+    for unit, instance in INSTANCES:
+        if instance not in ports:
+            fail(f"no port of {instance} in {args.boundary}")
+        table[unit] = {}
+        for (port, direction), bits in sorted(ports[instance].items()):
+            if port == "clk_i":
+                continue
+            table[unit][port] = (direction,) + port_budget(bits, direction)
+
+    lines = [BEGIN, "set budgets {"]
+    for unit, entries in table.items():
+        lines.append(f"  {unit} {{")
+        for port, (_, late, early) in entries.items():
+            lines.append(f"    {port} {{{late} {early}}}")
+        lines.append("  }")
+    lines += ["}", END]
+
+    if args.sdc:
+        text = args.sdc.read_text()
+        block = re.compile(re.escape(BEGIN) + r"\n.*?" + re.escape(END), re.S)
+        if not block.search(text):
+            fail(f"no budget block in {args.sdc}")
+        args.sdc.write_text(block.sub(lambda _: "\n".join(lines), text))
+    else:
+        print("\n".join(lines))
+
+    if args.rst:
+        rows = [(unit, port, direction, late, early)
+                for unit, entries in table.items()
+                for port, (direction, late, early) in entries.items()
+                if (late, early) != ((CORE_INPUT if direction == "input" else CORE_OUTPUT))]
+        print(".. csv-table::")
+        print('   :header: "Unit", "Port", "Maximum (ps)", "Minimum (ps)"')
+        print()
+        for unit, port, _, late, early in rows:
+            print(f'   "``{unit}``", "``{port}``", {late}, {early}')
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,221 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import math
+import os
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+PLATFORM = "asap7"
+VARIANT = "base"
+CORNERS = ("WC", "BC")
+
+# the logs of every stage of the flow, in order
+STAGE_LOGS = [
+    "1_2_yosys.log", "2_1_floorplan.log", "2_2_floorplan_macro.log", "2_3_floorplan_tapcell.log",
+    "2_4_floorplan_pdn.log", "3_1_place_gp_skip_io.log", "3_2_place_iop.log", "3_3_place_gp.log",
+    "3_4_place_resized.log", "3_5_place_dp.log", "4_1_cts.log", "5_1_grt.log", "5_2_route.log",
+    "5_3_fillcell.log", "6_1_fill.log", "6_report.log",
+]
+
+# sections of the final report and the one line each must hold
+FINISH_SECTIONS = {
+    "report_tns": r"tns max (-?[\d.]+)",
+    "report_wns": r"wns max (-?[\d.]+)",
+    "report_worst_slack": r"worst slack max (-?[\d.]+)",
+    "max_slew_violation_count": r"max slew violation count (\d+)",
+    "max_fanout_violation_count": r"max fanout violation count (\d+)",
+    "max_cap_violation_count": r"max cap violation count (\d+)",
+    "setup_violation_count": r"setup violation count (\d+)",
+    "hold_violation_count": r"hold violation count (\d+)",
+}
+
+# Per-corner timing of the routed design with its extracted parasitics. The
+# flow's own reports give only the worst corner.
+CORNER_TCL = """\
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+set_propagated_clock [all_clocks]
+puts "routed [design_is_routed]"
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    set paths [find_timing_paths -scenes $corner -path_delay $delay -group_path_count 1000000 \\
+      -endpoint_path_count 1 -sort_by_slack]
+    set worst [expr {[llength $paths] ? [get_property [lindex $paths 0] slack] : "none"}]
+    set failing 0
+    set total 0.0
+    foreach path $paths {
+      set slack [get_property $path slack]
+      if {$slack < 0} {
+        incr failing
+        set total [expr {$total + $slack}]
+      }
+    }
+    puts "corner $corner $delay $worst $failing $total [llength $paths]"
+  }
+}
+"""
+
+
+class ReportError(Exception):
+    pass
+
+
+def sections(text, stage):
+    found = {}
+    for block in re.split(r"^=+\n", text, flags=re.M):
+        lines = block.strip("\n").splitlines()
+        if len(lines) >= 2 and lines[0].startswith(stage + " ") and re.fullmatch(r"-+", lines[1]):
+            found[lines[0][len(stage) + 1:]] = lines[2:]
+    return found
+
+
+def finish_figures(text):
+    blocks = sections(text, "finish")
+    figures = {}
+    for name, pattern in FINISH_SECTIONS.items():
+        if name not in blocks:
+            raise ReportError(f"6_finish.rpt has no section {name}")
+        lines = [line for line in blocks[name] if line.strip()]
+        if len(lines) != 1 or not re.fullmatch(pattern, lines[0].strip()):
+            raise ReportError(f"unparsed line in section {name} of 6_finish.rpt: {lines}")
+        figures[name] = float(re.fullmatch(pattern, lines[0].strip()).group(1))
+    return figures
+
+
+def route_figures(logs, reports):
+    route_log = (logs / "5_2_route.log").read_text()
+    counts = re.findall(r"Number of violations = (\d+)", route_log)
+    if not counts:
+        raise ReportError("5_2_route.log reports no violation count")
+    drc_file = reports / "5_route_drc.rpt"
+    if not drc_file.is_file():
+        raise ReportError("5_route_drc.rpt is missing")
+    markers = len(re.findall(r"^violation type:", drc_file.read_text(), re.M))
+    metrics = json.loads((logs / "5_2_route.json").read_text())
+    key = "detailedroute__route__drc_errors"
+    if key not in metrics:
+        raise ReportError(f"5_2_route.json has no {key}")
+    return max(int(counts[-1]), int(metrics[key]), markers)
+
+
+def corner_figures(args, unit, work, build):
+    script = build / f"{unit}_corners.tcl"
+    script.write_text(CORNER_TCL)
+    command = ["make", "-s", "-C", args.flow_home, f"DESIGN_CONFIG={ROOT / 'syn' / 'config.mk'}",
+               f"WORK_HOME={work}", f"EEL_TOP={unit}", "EEL_LAYOUT=1", "run",
+               f"RUN_SCRIPT={script}", "RUN_LOG_NAME_STEM=7_corners"]
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    (build / f"{unit}_corners.log").write_text(result.stdout)
+    if result.returncode != 0:
+        raise ReportError(f"corner timing failed, see {build / (unit + '_corners.log')}")
+    figures = {}
+    routed = re.findall(r"^routed (\d)$", result.stdout, re.M)
+    if not routed:
+        raise ReportError("the routing check did not run")
+    figures["routed"] = routed[-1] == "1"
+    for line in result.stdout.splitlines():
+        if line.startswith("corner "):
+            fields = line.split()
+            if len(fields) != 7 or fields[3] == "none":
+                raise ReportError(f"unparsed corner line: {line}")
+            figures[(fields[1], fields[2])] = (float(fields[3]), int(fields[4]), float(fields[5]),
+                                               int(fields[6]))
+    for corner in CORNERS:
+        for delay in ("max", "min"):
+            if (corner, delay) not in figures:
+                raise ReportError(f"no {delay} timing at corner {corner}")
+    return figures
+
+
+def unit_report(args, unit):
+    work = args.build.resolve()
+    logs = work / "logs" / PLATFORM / unit / VARIANT
+    reports = work / "reports" / PLATFORM / unit / VARIANT
+    results = work / "results" / PLATFORM / unit / VARIANT
+    if not logs.is_dir():
+        raise ReportError("no logs, the flow did not run")
+    for name in STAGE_LOGS:
+        if (logs / name.replace(".log", ".tmp.log")).is_file():
+            raise ReportError(f"stage {name[:-4]} failed")
+        if not (logs / name).is_file():
+            raise ReportError(f"stage {name[:-4]} did not run")
+    for name in ("6_final.odb", "6_final.sdc", "6_final.spef", "6_final.v"):
+        if not (results / name).is_file():
+            raise ReportError(f"{name} is missing")
+    finish_file = reports / "6_finish.rpt"
+    if not finish_file.is_file():
+        raise ReportError("6_finish.rpt is missing")
+    finish = finish_figures(finish_file.read_text())
+    drc = route_figures(logs, reports)
+    metrics = json.loads((logs / "6_report.json").read_text())
+    cells = metrics.get("finish__design__instance__count__stdcell")
+    area = metrics.get("finish__design__instance__area__stdcell")
+    if cells is None or area is None:
+        raise ReportError("6_report.json has no cell count or area")
+    corners = corner_figures(args, unit, work, args.build.resolve())
+    opens = 0 if corners["routed"] else 1
+
+    rows = []
+    problems = []
+    if drc:
+        problems.append(f"{drc} router DRC violations")
+    if opens:
+        problems.append("some nets are not routed")
+    for name in ("max_slew_violation_count", "max_fanout_violation_count", "max_cap_violation_count"):
+        if finish[name]:
+            problems.append(f"{int(finish[name])} {name.replace('_', ' ')[:-6]}s")
+    for corner in CORNERS:
+        setup, setup_failing, setup_total, endpoints = corners[(corner, "max")]
+        hold, hold_failing, _, _ = corners[(corner, "min")]
+        rows.append(f"  {unit:<12} {corner:<3} {int(cells):>7} {area:>9.1f} {setup:>9.1f} {setup_total:>10.1f} "
+                    f"{setup_failing:>6} {hold:>8.1f} {hold_failing:>6} {drc:>5} {'yes' if not opens else 'no':>6}")
+        if setup < 0:
+            problems.append(f"setup slack {setup:.1f} ps at {corner}")
+        if hold < 0:
+            problems.append(f"hold slack {hold:.1f} ps at {corner}")
+    worst = min(corners[(corner, "max")][0] for corner in CORNERS)
+    if not math.isclose(worst, finish["report_worst_slack"], abs_tol=1.0):
+        problems.append(f"corner timing {worst:.1f} ps disagrees with 6_finish.rpt "
+                        f"{finish['report_worst_slack']:.1f} ps")
+    return rows, problems
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("build", type=Path, help="work folder of make pnr")
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+    args.flow_home = os.environ.get("FLOW_HOME", "")
+    if not args.flow_home:
+        print("pnr: FLOW_HOME is not set")
+        sys.exit(1)
+
+    print(f"  {'unit':<12} {'cor':<3} {'cells':>7} {'area um2':>9} {'setup ps':>9} {'TNS ps':>10} "
+          f"{'fail':>6} {'hold ps':>8} {'fail':>6} {'DRC':>5} {'routed':>6}")
+    failed = []
+    for unit in args.units:
+        try:
+            rows, problems = unit_report(args, unit)
+        except (ReportError, OSError, ValueError) as error:
+            print(f"  {unit:<12} {error}")
+            failed.append(unit)
+            continue
+        for row in rows:
+            print(row)
+        for problem in problems:
+            print(f"  {unit:<12} {problem}")
+        if problems:
+            failed.append(unit)
+    if failed:
+        print(f"pnr: FAIL {' '.join(failed)}")
+        sys.exit(1)
+    print("pnr: every unit is routed and meets timing at both corners")
+
+
+if __name__ == "__main__":
+    main()
