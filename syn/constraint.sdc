@@ -10,7 +10,7 @@ set core_input_min 0
 set core_output_max [expr {0.40 * $clk_period}]
 set core_output_min 0
 
-# unit port budgets in ps (maximum, minimum), from the full-core timing
+# unit port budgets in ps (maximum, minimum), written by syn/budget.py
 # begin budgets
 set budgets {
   eel_fetch {

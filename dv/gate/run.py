@@ -18,8 +18,11 @@ CELL_MODELS = [
     "asap7sc7p5t_SEQ_RVT_TT_220101.v",
     "asap7sc7p5t_SIMPLE_RVT_TT_201020.v",
 ]
+GPR_OFFSET = 0x080
+CR_OFFSET = 0x100
 COMPILE_TIMEOUT = 3600
 RUN_TIMEOUT = 4 * 3600
+MAX_CYCLES = 20000
 
 
 def fail(message):
@@ -28,18 +31,18 @@ def fail(message):
 
 
 def run(cmd, log, timeout):
-    try:
-        result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                timeout=timeout)
-    except subprocess.TimeoutExpired:
-        fail(f"{Path(cmd[0]).name} timed out after {timeout} s")
-    log.write_text(result.stdout)
-    return result.returncode, result.stdout
+    with open(log, "w") as stream:
+        try:
+            result = subprocess.run(cmd, stdout=stream, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            fail(f"{Path(cmd[0]).name} timed out after {timeout} s, see {log}")
+    return result.returncode, log.read_text()
 
 
-def expected_state(records, tid):
+def expected_state(records, tid, mode):
     state = {f"r{n}": 0 for n in range(32)}
     state.update({f"c{n}": 0 for n in range(19)})
+    state["c17"] = mode
     state["c18"] = tid
     preds = [0, 0, 0, 0]
     for row in records:
@@ -56,7 +59,27 @@ def expected_state(records, tid):
     return state
 
 
-def compare(results, image, iss_text):
+def register_reads(iss_text, started):
+    # every register the thread writes, its SCHED and TID, and R0
+    threads = run_tests.split_threads(iss_text)
+    rows = []
+    for tid in started:
+        names = {"r0", "c17", "c18"}
+        for row in threads.get(tid, []):
+            for name, _ in run_tests.WRITE_RE.findall(row + " "):
+                if re.fullmatch(r"r\d+", name):
+                    names.add(name)
+                elif re.fullmatch(r"p[0-3]", name):
+                    names.add("c4")
+                elif name in run_tests.CR_NAMES:
+                    names.add(f"c{run_tests.CR_NAMES[name]}")
+        for name in sorted(names, key=lambda item: (item[0], int(item[1:]))):
+            base = GPR_OFFSET if name[0] == "r" else CR_OFFSET
+            rows.append(f"{tid} {base + 4 * int(name[1:]):03x} {name}")
+    return rows
+
+
+def compare(results, image, iss_text, mode, reads):
     problems = []
     threads = run_tests.split_threads(iss_text)
     seen = {}
@@ -77,8 +100,8 @@ def compare(results, image, iss_text):
         if not threads.get(tid):
             problems.append(f"the ISS has no record of T{tid}")
             continue
-        state = expected_state(threads[tid], tid)
-        names = ["pc"] + [f"r{n}" for n in range(32)] + [f"c{n}" for n in range(19) if n not in (11, 17)]
+        state = expected_state(threads[tid], tid, mode)
+        names = ["pc"] + [name for (thread, name) in reads if thread == tid]
         for name in names:
             value = seen.get((tid, name))
             if value is None:
@@ -144,10 +167,16 @@ def main():
     if code != 0 or errors or not binary.is_file():
         fail(f"iverilog failed, see {build / 'compile.log'}")
 
+    started = [int(row.split()[0]) for row in (image / "threads.txt").read_text().splitlines()]
+    read_rows = register_reads(iss_log.read_text(), started)
+    reads_file = build / "reads.txt"
+    reads_file.write_text("".join(row + "\n" for row in read_rows))
+    reads = [(int(row.split()[0]), row.split()[2]) for row in read_rows]
     results = build / "results.txt"
     results.unlink(missing_ok=True)
     print(f"gatesim: running {args.case} in mode {args.mode}")
-    code, text = run(["vvp", "-n", str(binary), f"+dir={image}", f"+out={results}", f"+mode={args.mode}"],
+    code, text = run(["vvp", "-n", str(binary), f"+dir={image}", f"+out={results}", f"+reads={reads_file}", f"+mode={args.mode}",
+                      f"+max_cycles={MAX_CYCLES}"],
                      build / "sim.log", RUN_TIMEOUT)
     for line in text.splitlines():
         if line.startswith("GATE"):
@@ -158,7 +187,7 @@ def main():
     if not results.is_file():
         fail("the testbench wrote no results")
 
-    problems = compare(results.read_text(), image, iss_log.read_text())
+    problems = compare(results.read_text(), image, iss_log.read_text(), args.mode, reads)
     for line in problems[:20]:
         print(f"  {line}")
     if problems:

@@ -15,15 +15,10 @@ module tb_gate;
   localparam logic [AxiAddrW-1:0] ThreadCtrl = 'h000;
   localparam logic [AxiAddrW-1:0] ThreadState = 'h004;
   localparam logic [AxiAddrW-1:0] ThreadPc = 'h008;
-  localparam logic [AxiAddrW-1:0] ThreadGpr = 'h080;
-  localparam logic [AxiAddrW-1:0] ThreadCr = 'h100;
   localparam logic [31:0] CtrlStart = 32'h1;
   localparam logic [31:0] CtrlHalt = 32'h2;
   localparam logic [1:0] StateHalted = 2'd0;
   localparam logic [1:0] StateWaiting = 2'd2;
-  localparam int unsigned NumGprs = 32;
-  localparam int unsigned LastCr = 18;
-  localparam int unsigned PcCr = 11;
 
   logic clk;
   logic rst_n;
@@ -124,7 +119,8 @@ module tb_gate;
       for (int p = 0; p < NumPorts; p++) begin
         if ($isunknown(dmem_req[p].valid)) error($sformatf("dmem_req_o[%0d].valid is unknown", p));
       end
-      if ($isunknown({awready, wready, bvalid, arready, rvalid})) begin
+      if ($isunknown(awready) || $isunknown(wready) || $isunknown(bvalid) || $isunknown(arready)
+          || $isunknown(rvalid)) begin
         error($sformatf("AXI outputs unknown: awready %b wready %b bvalid %b arready %b rvalid %b",
                         awready, wready, bvalid, arready, rvalid));
       end
@@ -208,7 +204,9 @@ module tb_gate;
       data = '0;
       if (rst_n && req.valid === 1'b1) begin
         port_answer.valid = 1'b1;
-        if ($isunknown({req.addr, req.size, req.we})) begin
+        // Icarus misreads $isunknown of a concatenation that holds an enum,
+        // so every field is tested on its own.
+        if ($isunknown(req.addr) || $isunknown(req.size) || $isunknown(req.we)) begin
           error($sformatf("data request on port %0d with unknown fields: we %b size %b addr %h",
                           p, req.we, req.size, req.addr));
         end else if (!mapped(req.addr, size_bytes(req.size))) begin
@@ -228,8 +226,8 @@ module tb_gate;
     for (int p = 0; p < NumPorts; p++) begin
       dmem_req_t req;
       req = dmem_req[p];
-      if (rst_n && req.valid === 1'b1 && req.we === 1'b1 && !$isunknown({req.addr, req.size})
-          && mapped(req.addr, size_bytes(req.size))) begin
+      if (rst_n && req.valid === 1'b1 && req.we === 1'b1 && !$isunknown(req.addr)
+          && !$isunknown(req.size) && mapped(req.addr, size_bytes(req.size))) begin
         for (int i = 0; i < size_bytes(req.size); i++) begin
           write_byte(req.addr + i, 8'(req.wdata >> (8 * i)));
         end
@@ -337,6 +335,7 @@ module tb_gate;
   // image
   string dir;
   string out_name;
+  string reads_name;
   integer mode = 0;
   bit started[MaxThreads];
   logic [31:0] start_pc[MaxThreads];
@@ -383,21 +382,31 @@ module tb_gate;
     end
   endtask
 
-  task automatic read_registers(input int tid);
+  // halt every started thread and read its PC and the registers listed in
+  // the read file, one "tid offset name" a line
+  task automatic read_registers();
+    integer file;
+    integer tid;
+    logic [AxiAddrW-1:0] offset;
+    string name;
     logic [31:0] value;
-    axi_write(thread_reg(tid, ThreadCtrl), CtrlHalt);
-    wait_state(tid, StateHalted);
-    axi_read(thread_reg(tid, ThreadPc), value);
-    $fdisplay(out_file, "T%0d pc=%08h", tid, value);
-    for (int n = 0; n < NumGprs; n++) begin
-      axi_read(thread_reg(tid, ThreadGpr + AxiAddrW'(4 * n)), value);
-      $fdisplay(out_file, "T%0d r%0d=%08h", tid, n, value);
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (!started[t] || hung) continue;
+      axi_write(thread_reg(t, ThreadCtrl), CtrlHalt);
+      wait_state(t, StateHalted);
+      axi_read(thread_reg(t, ThreadPc), value);
+      $fdisplay(out_file, "T%0d pc=%08h", t, value);
     end
-    for (int n = 0; n <= LastCr; n++) begin
-      if (n == PcCr) continue;
-      axi_read(thread_reg(tid, ThreadCr + AxiAddrW'(4 * n)), value);
-      $fdisplay(out_file, "T%0d c%0d=%08h", tid, n, value);
+    file = $fopen(reads_name, "r");
+    if (file == 0) begin
+      error("no read file");
+      return;
     end
+    while (!hung && $fscanf(file, "%d %h %s\n", tid, offset, name) == 3) begin
+      axi_read(thread_reg(tid, offset), value);
+      $fdisplay(out_file, "T%0d %0s=%08h", tid, name, value);
+    end
+    $fclose(file);
   endtask
 
   initial begin
@@ -415,8 +424,9 @@ module tb_gate;
     rready = 1'b0;
     foreach (started[t]) started[t] = 1'b0;
 
-    if (!$value$plusargs("dir=%s", dir) || !$value$plusargs("out=%s", out_name)) begin
-      $display("GATE FAIL +dir and +out are required");
+    if (!$value$plusargs("dir=%s", dir) || !$value$plusargs("out=%s", out_name)
+        || !$value$plusargs("reads=%s", reads_name)) begin
+      $display("GATE FAIL +dir, +out and +reads are required");
       $finish;
     end
     void'($value$plusargs("mode=%d", mode));
@@ -437,14 +447,13 @@ module tb_gate;
       axi_write(thread_reg(t, ThreadCtrl), CtrlStart);
     end
     for (int t = 0; t < MaxThreads; t++) begin
-      if (started[t]) wait_state(t, StateWaiting);
+      if (!started[t]) continue;
+      wait_state(t, StateWaiting);
+      $display("GATE INFO T%0d waits at cycle %0d", t, cycle);
     end
-    $display("GATE INFO every thread waits at cycle %0d", cycle);
 
     // results through the debug window and the memory
-    for (int t = 0; t < MaxThreads; t++) begin
-      if (started[t] && !hung) read_registers(t);
-    end
+    read_registers();
     dump_memory();
     $fclose(out_file);
     $display("GATE INFO finished at cycle %0d", cycle);
