@@ -42,12 +42,17 @@ def bit_budget(direction, kind, timing):
     if timing is None or timing[1] == math.inf:
         # a constant or unused bit carries no path
         return core[0], core[1], math.inf, math.inf, "free"
-    arrival_max, slack_max, arrival_min, slack_min = timing
+    arrival_max, slack_max, arrival_min, slack_min, external = timing
 
     # Split the setup time of the worst path through the net in proportion to
-    # the delay on either side, so that both units see the full-core slack.
-    share = min(max(arrival_max / (PERIOD - slack_max), 0.0), 1.0)
-    late = PERIOD * share if direction == "input" else PERIOD * (1.0 - share)
+    # the unit delay on either side, so that both units see the full-core
+    # slack. The input delay of a path that starts at a core input is fixed
+    # and stays out of the split.
+    usable = PERIOD - external
+    spent = PERIOD - slack_max - external
+    share = min(max((arrival_max - external) / spent, 0.0), 1.0) if spent > 0 else 1.0
+    arrival = external + usable * share
+    late = arrival if direction == "input" else PERIOD - arrival
 
     # Half of the hold slack goes to either side.
     early = core[1]
@@ -62,7 +67,7 @@ def read_boundary(path):
     ports = {}
     for line in path.read_text().splitlines():
         fields = line.split("\t")
-        if len(fields) != 8:
+        if len(fields) != 9:
             fail(f"unparsed line in {path.name}: {line}")
         pin, direction, _, kind = fields[:4]
         match = re.fullmatch(r"(.+)/([A-Za-z0-9_]+)(?:\[(\d+)\])?", pin)

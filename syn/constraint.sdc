@@ -22,7 +22,7 @@ set budgets {
     imem_rsp_i {1000 0}
     loop_upd_i {974 41}
     pop_tid_i {1110 61}
-    pop_valid_i {1177 100}
+    pop_valid_i {1384 100}
     redirect_i {135 10}
     rst_ni {1000 0}
     run_i {293 23}
@@ -39,23 +39,23 @@ set budgets {
     irq_ie_i {152 3}
     irq_park_o {2233 -57}
     irq_req_i {100 -1}
-    perf_empty_o {998 -48}
-    perf_issue_o {1350 -102}
+    perf_empty_o {944 -48}
+    perf_issue_o {1139 -102}
     perf_issue_tid_o {1421 -71}
     pipe_o {2316 -77}
     pop_tid_o {1390 -61}
-    pop_valid_o {1323 -100}
+    pop_valid_o {1116 -100}
     r_pkt_o {2382 -50}
     redirect_i {135 10}
     rst_ni {1000 0}
     run_ctl_i {97 38}
     sched_cfg_i {110 25}
     state_o {2358 -57}
-    vec_issue_o {320 -71}
+    vec_issue_o {426 -71}
     vec_ready_i {419 33}
     vec_sel_o {2023 -66}
     wake_i {1000 0}
-    wdec_i {1039 50}
+    wdec_i {1267 50}
   }
   eel_regfile {
     base_e2_i {1293 69}
@@ -63,16 +63,16 @@ set budgets {
     flow_res_i {574 64}
     hist_o {1792 -51}
     lane_e2_i {954 30}
-    ld_w_i {1897 -7}
+    ld_w_i {1667 -7}
     opnd_o {2338 -49}
     pipe_i {184 77}
     pred_e2_i {1338 14}
     preds_o {2347 9}
     r_pkt_i {118 50}
-    rf_trace_o {132 -54}
+    rf_trace_o {205 -54}
     rst_ni {1000 0}
     usr_o {1732 20}
-    wdec_i {1039 50}
+    wdec_i {1267 50}
     xu_w_i {999 33}
   }
   eel_xu {
@@ -98,7 +98,7 @@ set budgets {
     dmem_rsp_i {1000 0}
     en_e1_i {1916 75}
     lane_e2_o {2131 -30}
-    ld_w_o {603 -5}
+    ld_w_o {833 -5}
     misalign_e1_o {208 -68}
     opnd_i {173 35}
     pipe_i {184 77}
@@ -108,14 +108,14 @@ set budgets {
     r_uop_i {322 57}
     req_ok_e1_i {2418 53}
     rst_ni {1000 0}
-    st_w_o {72 -55}
-    stat_w_o {1758 -1}
-    wdec_i {1039 50}
+    st_w_o {343 -55}
+    stat_w_o {1483 -1}
+    wdec_i {1267 50}
   }
   eel_flow {
     cmp_e1_i {968 47}
-    dbg_rsp_o {485 -26}
-    dstat_w_i {742 1}
+    dbg_rsp_o {875 -26}
+    dstat_w_i {1017 1}
     en_e1_o {584 -75}
     evb_o {2403 -26}
     flow_res_o {1926 -64}
@@ -134,34 +134,34 @@ set budgets {
     r_pkt_i {118 50}
     redirect_o {2365 -10}
     req_ok_e1_o {82 -53}
-    rf_trace_i {2368 54}
+    rf_trace_i {2295 54}
     rst_ni {1000 0}
     run_ctl_i {97 38}
     run_o {2207 -23}
     sched_cfg_i {110 25}
     sched_wr_data_o {998 -35}
     sched_wr_valid_o {1352 -37}
-    st_w_i {2419 56}
+    st_w_i {2147 56}
     trace_o {1000 0}
     usr_i {768 -20}
-    vec_issue_i {2180 71}
-    wdec_o {1461 -50}
+    vec_issue_i {2074 71}
+    wdec_o {1233 -50}
   }
   eel_ctl {
     dbg_req_o {2376 -30}
-    dbg_rsp_i {2015 26}
+    dbg_rsp_i {1625 26}
     irq_i {1000 0}
     irq_req_o {2400 1}
     pc_i {383 37}
     pc_wr_data_o {1351 -35}
     pc_wr_tid_o {1963 -36}
     pc_wr_valid_o {1995 37}
-    perf_empty_i {1502 48}
-    perf_issue_i {1150 102}
+    perf_empty_i {1556 48}
+    perf_issue_i {1361 102}
     perf_issue_tid_i {1079 71}
-    perf_macs_commit_i {1472 89}
+    perf_macs_commit_i {1387 89}
     perf_macs_i {528 21}
-    perf_park_i {1416 91}
+    perf_park_i {1446 91}
     rst_ni {1000 0}
     run_ctl_o {2403 -38}
     s_axi_araddr_i {1000 0}

@@ -137,14 +137,20 @@ proc write_boundary {file} {
         set kind "$kind core_output"
         unset output
       }
-      set timing {- - - -}
+      set timing {- - - - -}
       if {$driver ne "" && $kind ne "port"} {
         set vertex [lindex [$driver vertices] 0]
         set late [sta::vertex_worst_arrival_path $vertex max]
         set early [sta::vertex_worst_arrival_path $vertex min]
         if {$late ne "" && $late ne "NULL" && $early ne "" && $early ne "NULL"} {
+          # the input delay of a path that starts at a core input is kept apart
+          set start [$late start_path]
+          set external 0
+          if {[string first / [get_full_name [$start pin]]] < 0} {
+            set external [expr {[$start arrival] * 1e12}]
+          }
           set timing [list [expr {[$late arrival] * 1e12}] [get_property $driver slack_max] \
-                        [expr {[$early arrival] * 1e12}] [get_property $driver slack_min]]
+                        [expr {[$early arrival] * 1e12}] [get_property $driver slack_min] $external]
         }
       }
       set driver_name [expr {$driver eq "" ? "-" : [get_full_name $driver]}]
