@@ -1,27 +1,44 @@
+Synthesis and layout
+====================
+
+The core is synthesized for ASAP7 with the OpenROAD flow scripts, whose flow
+must be found in ``$FLOW_HOME``. One configuration (``syn/config.mk``) and one
+constraint file (``syn/constraint.sdc``) serve three runs, each started from
+the repository root and run outside CI:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Run
+     - Output
+   * - ``make synth``
+     - Synthesis of the full core (``NUM_THREADS`` = 4, ``NUM_GPRS`` = 32) and
+       static timing at the slow corner
+     - ``build/synth``
+   * - ``make synth-unit UNIT=... PARAMS="..."``
+     - The same for one unit alone
+     - ``build/synth-UNIT``
+   * - ``make pnr``
+     - Layout of every unit alone, with the stock flow from floorplan to the
+       final report
+     - ``build/pnr``
+   * - ``make gatesim``
+     - One top-level test on the netlist of ``make synth``
+     - ``build/gate``
+
+The core's ``TRACE`` parameter stays at its default of 0 in every run, so the
+commit trace and the logic that feeds only it are not built.
+
 Synthesis
-=========
+---------
 
-The full core (``NUM_THREADS`` = 4, ``NUM_GPRS`` = 32) is synthesized for
-ASAP7 with the OpenROAD flow scripts and timed with OpenSTA at the slow corner
-(SS, 0.63 V, 100 C, NLDM, RVT). The run is started from the repository root:
-
-.. code-block:: text
-
-   make synth
-
-The flow configuration is ``syn/config.mk`` and the constraints are
-``syn/constraint.sdc``. ``syn/synth.sh`` runs the flow's synthesis step,
-times the netlist and calls ``syn/report.py``, which prints the summary below
-and writes it to ``build/synth/summary.txt``. Every report is placed in
-``build/synth``. The flow must be found in ``$FLOW_HOME``.
-
-The script exits with an error when the flow or the timing run fails, when a
-report is missing, or when a latch or a combinational loop is found. Negative
-slack is printed and does not fail the run. The synthesis step is repeated only
-when a source file has changed, and takes about 35 minutes.
-
-Flow settings
--------------
+``syn/synth.sh`` runs the flow's synthesis step, times the netlist with
+OpenSTA at the slow corner (SS, 0.63 V, 100 C, NLDM, RVT) and calls
+``syn/report.py``, which prints the summary and writes it to
+``build/synth/summary.txt``. A second argument ``--timing-only`` times the
+netlist already in the output folder again without synthesizing it. The full
+core takes about 35 minutes to synthesize and 8 minutes to time.
 
 The sources are the files of ``rtl/eel_core.f``. The slang front end defines
 ``SYNTHESIS``, so every assertion is removed. The hierarchy is kept
@@ -31,11 +48,11 @@ is built from flops, and ``SYNTH_MEMORY_MAX_BITS`` is raised to 8192 to allow
 it. No adder map is used, and the flow's Kogge-Stone carry map applies.
 
 Timing is run on the synthesized netlist with ideal clocks and no wire load,
-before any buffering or sizing by OpenROAD. High-fanout nets are only buffered
-by ABC, so the numbers are an early estimate.
+before any buffering or sizing by OpenROAD, so the numbers are an early
+estimate.
 
 Constraints
------------
+~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -46,35 +63,250 @@ Constraints
    * - ``clk_i`` period
      - 2500
      - 400 MHz target
-   * - Input delay, max
+   * - Core input delay, max
      - 1000
      - 40% of the period, the port budget of the architecture. Data and fetch
        responses, the response codes and the AXI inputs come from flops of the
        memory system near the end of its own cycle.
-   * - Input delay, min
+   * - Core input delay, min
      - 0
      - The memory flops are assumed to switch at the clock edge with no credit
        for their clock-to-output delay, which is the worst case for hold.
-   * - Output delay, max
+   * - Core output delay, max
      - 1000
-     - 40% of the period is left to the receiver. Requests leave from flops
-       in E2, so the core needs little of its 1500 ps.
-   * - Output delay, min
+     - 40% of the period is left to the receiver.
+   * - Core output delay, min
      - 0
      - The receiving flops are taken to need no hold time.
+   * - Input to output, max
+     - 0
+     - No input port may reach an output port in the same cycle.
+       ``set_max_delay`` of 0 ps from every input except ``rst_ni`` to every
+       output is below any input delay, so every such path fails.
 
-``rst_ni`` is an asynchronous reset. It drives only the asynchronous clear of
-the flops, and the SoC releases it synchronously. It is given the same input
-delays as the other inputs, and the only timing exception is a false path from
-``rst_ni``, because the reset tree is not built before placement. The false
-path must be removed once the reset net is buffered, so that recovery and
-removal are checked.
+``rst_ni`` is an asynchronous reset that drives only the asynchronous clear of
+the flops, and the SoC releases it synchronously. It has the input delays of
+the other inputs. Before layout its net is not buffered, so ``rst_ni`` is a
+false path in the timing of ``make synth``. Layout sets ``EEL_LAYOUT``, which
+drops the false path, and recovery and removal are checked from placement on.
 
-Cells per unit
---------------
+A unit synthesized or laid out alone takes the port budgets below. The
+input-to-output limit applies to the full core only, because a path through a
+unit is budgeted on both sides.
 
-Cells are standard cells after mapping, counted over each unit and its
-submodules.
+Unit port budgets
+~~~~~~~~~~~~~~~~~
+
+A path that crosses from one unit into another must fit in one period, so the
+output delay of the driving port and the input delay of the receiving port
+add up to 2500 ps. The split comes from the full-core timing of ``make
+synth``. For the pin that drives the net between two units, the worst path
+through it has the arrival time ``a`` and the setup slack ``s``. When that
+path starts at a core input, its input delay ``e`` (1000 ps) is fixed, and
+``e`` is 0 otherwise. The rest of the period is shared in proportion to the
+delay on either side, so the input delay is
+``e + (2500 - e) (a - e) / (2500 - s - e)`` and the output delay is the rest,
+and both units see the slack of the full core in proportion to their delay.
+For hold, the input delay is the minimum arrival less half the hold slack and
+the output delay is its negative, so each side keeps half of the hold slack.
+
+Each port takes the values of its most critical bit. A port wired to a core
+port keeps the core's delays (1000 ps and 0 ps), and so does a port whose bits
+carry no timed path. Ports that connect to another unit are listed below. The
+values are in the budget block of ``syn/constraint.sdc``, which is written by
+``syn/budget.py`` from ``build/synth/sta_boundary.tsv``:
+
+.. code-block:: text
+
+   python3 syn/budget.py build/synth/sta_boundary.tsv --sdc syn/constraint.sdc
+   python3 syn/budget.py build/synth/sta_boundary.tsv --rst
+
+The table was derived from the core before the restructure of the timing and
+area closure (the run under Results). It must be derived again from the
+restructured core, whose new ports (``r_pkt_i`` of ``eel_fetch``,
+``wdec_q_o`` of ``eel_flow``) have no budget yet. In layout a port without a
+budget is an error, and ``make synth-unit`` uses the core's delays for it with
+a warning. ``eel_xu`` takes the budgets of X0 and ``eel_du`` those of D0.
+
+.. csv-table::
+   :header: "Unit", "Port", "Maximum (ps)", "Minimum (ps)"
+
+   "``eel_fetch``", "``evb_i``", 97, 26
+   "``eel_fetch``", "``fetch_en_i``", 329, 66
+   "``eel_fetch``", "``head_pkt_o``", 1831, -44
+   "``eel_fetch``", "``head_valid_o``", 1862, 21
+   "``eel_fetch``", "``loop_upd_i``", 974, 41
+   "``eel_fetch``", "``pop_tid_i``", 1110, 61
+   "``eel_fetch``", "``pop_valid_i``", 1384, 100
+   "``eel_fetch``", "``redirect_i``", 135, 10
+   "``eel_fetch``", "``run_i``", 293, 23
+   "``eel_fetch``", "``sched_cfg_i``", 110, 25
+   "``eel_fetch``", "``vec_ready_o``", 2081, -33
+   "``eel_fetch``", "``vec_sel_i``", 477, 66
+   "``eel_sched``", "``abandon_o``", 580, -92
+   "``eel_sched``", "``dbg_i``", 124, 30
+   "``eel_sched``", "``fetch_en_o``", 2171, -66
+   "``eel_sched``", "``head_pkt_i``", 669, 44
+   "``eel_sched``", "``head_valid_i``", 638, -21
+   "``eel_sched``", "``irq_ie_i``", 152, 3
+   "``eel_sched``", "``irq_park_o``", 2233, -57
+   "``eel_sched``", "``irq_req_i``", 100, -1
+   "``eel_sched``", "``perf_empty_o``", 944, -48
+   "``eel_sched``", "``perf_issue_o``", 1139, -102
+   "``eel_sched``", "``perf_issue_tid_o``", 1421, -71
+   "``eel_sched``", "``pipe_o``", 2316, -77
+   "``eel_sched``", "``pop_tid_o``", 1390, -61
+   "``eel_sched``", "``pop_valid_o``", 1116, -100
+   "``eel_sched``", "``r_pkt_o``", 2382, -50
+   "``eel_sched``", "``redirect_i``", 135, 10
+   "``eel_sched``", "``run_ctl_i``", 97, 38
+   "``eel_sched``", "``sched_cfg_i``", 110, 25
+   "``eel_sched``", "``state_o``", 2358, -57
+   "``eel_sched``", "``vec_issue_o``", 426, -71
+   "``eel_sched``", "``vec_ready_i``", 419, 33
+   "``eel_sched``", "``vec_sel_o``", 2023, -66
+   "``eel_sched``", "``wdec_i``", 1267, 50
+   "``eel_regfile``", "``base_e2_i``", 1293, 69
+   "``eel_regfile``", "``cs_o``", 2246, 48
+   "``eel_regfile``", "``flow_res_i``", 574, 64
+   "``eel_regfile``", "``hist_o``", 1792, -51
+   "``eel_regfile``", "``lane_e2_i``", 954, 30
+   "``eel_regfile``", "``ld_w_i``", 1667, -7
+   "``eel_regfile``", "``opnd_o``", 2338, -49
+   "``eel_regfile``", "``pipe_i``", 184, 77
+   "``eel_regfile``", "``pred_e2_i``", 1338, 14
+   "``eel_regfile``", "``preds_o``", 2347, 9
+   "``eel_regfile``", "``r_pkt_i``", 118, 50
+   "``eel_regfile``", "``rf_trace_o``", 205, -54
+   "``eel_regfile``", "``usr_o``", 1732, 20
+   "``eel_regfile``", "``wdec_i``", 1267, 50
+   "``eel_regfile``", "``xu_w_i``", 999, 33
+   "``eel_xu``", "``cmp_e1_o``", 1522, -47
+   "``eel_xu``", "``en_e1_i``", 1933, 71
+   "``eel_xu``", "``hist_i``", 708, 51
+   "``eel_xu``", "``lane_e2_o``", 1683, -30
+   "``eel_xu``", "``macs_o``", 1972, -21
+   "``eel_xu``", "``opnd_i``", 182, 49
+   "``eel_xu``", "``pipe_i``", 184, 77
+   "``eel_xu``", "``pred_e2_o``", 1270, -14
+   "``eel_xu``", "``preds_i``", 153, -9
+   "``eel_xu``", "``r_uop_i``", 294, 50
+   "``eel_xu``", "``w_o``", 1501, -7
+   "``eel_du``", "``abandon_i``", 1920, 92
+   "``eel_du``", "``base_e2_o``", 1289, -69
+   "``eel_du``", "``cmp_e1_o``", 1436, -127
+   "``eel_du``", "``cs_i``", 254, -48
+   "``eel_du``", "``en_e1_i``", 1916, 75
+   "``eel_du``", "``lane_e2_o``", 2131, -30
+   "``eel_du``", "``ld_w_o``", 833, -5
+   "``eel_du``", "``misalign_e1_o``", 208, -68
+   "``eel_du``", "``opnd_i``", 173, 35
+   "``eel_du``", "``pipe_i``", 184, 77
+   "``eel_du``", "``pred_e2_o``", 1300, -14
+   "``eel_du``", "``preds_i``", 153, -9
+   "``eel_du``", "``r_mwr_i``", 1402, 51
+   "``eel_du``", "``r_uop_i``", 322, 57
+   "``eel_du``", "``req_ok_e1_i``", 2418, 53
+   "``eel_du``", "``st_w_o``", 343, -55
+   "``eel_du``", "``stat_w_o``", 1483, -1
+   "``eel_du``", "``wdec_i``", 1267, 50
+   "``eel_flow``", "``cmp_e1_i``", 968, 47
+   "``eel_flow``", "``dbg_rsp_o``", 875, -26
+   "``eel_flow``", "``dstat_w_i``", 1017, 1
+   "``eel_flow``", "``en_e1_o``", 584, -75
+   "``eel_flow``", "``evb_o``", 2403, -26
+   "``eel_flow``", "``flow_res_o``", 1926, -64
+   "``eel_flow``", "``hist_i``", 708, 51
+   "``eel_flow``", "``irq_ie_o``", 2348, -3
+   "``eel_flow``", "``irq_park_i``", 267, 57
+   "``eel_flow``", "``loop_upd_o``", 1526, -41
+   "``eel_flow``", "``misalign_e1_i``", 2292, 68
+   "``eel_flow``", "``opnd_i``", 162, 49
+   "``eel_flow``", "``pc_o``", 2117, -37
+   "``eel_flow``", "``pc_wr_data_i``", 1149, 35
+   "``eel_flow``", "``pc_wr_tid_i``", 537, 36
+   "``eel_flow``", "``pc_wr_valid_i``", 505, -37
+   "``eel_flow``", "``pipe_i``", 184, 77
+   "``eel_flow``", "``preds_i``", 153, -9
+   "``eel_flow``", "``r_pkt_i``", 118, 50
+   "``eel_flow``", "``redirect_o``", 2365, -10
+   "``eel_flow``", "``req_ok_e1_o``", 82, -53
+   "``eel_flow``", "``rf_trace_i``", 2295, 54
+   "``eel_flow``", "``run_ctl_i``", 97, 38
+   "``eel_flow``", "``run_o``", 2207, -23
+   "``eel_flow``", "``sched_cfg_i``", 110, 25
+   "``eel_flow``", "``sched_wr_data_o``", 998, -35
+   "``eel_flow``", "``sched_wr_valid_o``", 1352, -37
+   "``eel_flow``", "``st_w_i``", 2147, 56
+   "``eel_flow``", "``usr_i``", 768, -20
+   "``eel_flow``", "``vec_issue_i``", 2074, 71
+   "``eel_flow``", "``wdec_o``", 1233, -50
+   "``eel_ctl``", "``dbg_req_o``", 2376, -30
+   "``eel_ctl``", "``dbg_rsp_i``", 1625, 26
+   "``eel_ctl``", "``irq_req_o``", 2400, 1
+   "``eel_ctl``", "``pc_i``", 383, 37
+   "``eel_ctl``", "``pc_wr_data_o``", 1351, -35
+   "``eel_ctl``", "``pc_wr_tid_o``", 1963, -36
+   "``eel_ctl``", "``pc_wr_valid_o``", 1995, 37
+   "``eel_ctl``", "``perf_empty_i``", 1556, 48
+   "``eel_ctl``", "``perf_issue_i``", 1361, 102
+   "``eel_ctl``", "``perf_issue_tid_i``", 1079, 71
+   "``eel_ctl``", "``perf_macs_commit_i``", 1387, 89
+   "``eel_ctl``", "``perf_macs_i``", 528, 21
+   "``eel_ctl``", "``perf_park_i``", 1446, 91
+   "``eel_ctl``", "``run_ctl_o``", 2403, -38
+   "``eel_ctl``", "``sched_cfg_o``", 2390, -25
+   "``eel_ctl``", "``sched_wr_data_i``", 1502, 35
+   "``eel_ctl``", "``sched_wr_valid_i``", 1148, 37
+   "``eel_ctl``", "``state_i``", 142, 57
+
+Report
+~~~~~~
+
+``syn/report.py`` prints the cells per unit against the budgets of the
+architecture plan, the latches and combinational loops, the setup slack, the
+worst setup path of every stage, of every stage and unit, the three
+port-to-flop paths and the input-to-output paths. Cells are standard cells
+after mapping, counted for each instance below the top together with its
+submodules, so a unit may be split into any number of modules. The stage of a
+path is the stage in which its logic runs, found from the name of the end
+register.
+
+The run fails when the flow or the timing run fails, or when:
+
+* a report or section is missing, or a line of the endpoint table cannot be
+  read,
+* an instance below the top is not a known unit, or a unit has no cells,
+* a latch or a combinational loop is found,
+* the full core has no S-stage or R-stage endpoint,
+* a port-to-flop path is not found,
+* an input reaches an output in the same cycle.
+
+Negative slack of the other paths is printed and does not fail the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port-to-flop path
+     - From
+     - To
+   * - Load data to the E1 operands
+     - ``dmem_rsp_i`` data
+     - ``opnd_o`` of ``eel_regfile``
+   * - Retry code to the commit enables
+     - ``dmem_rsp_i`` code
+     - ``value_q`` of ``eel_regfile``
+   * - Response code to the DU replay entries
+     - ``dmem_rsp_i`` code
+     - ``done_q`` and ``kept_q`` of ``eel_du``
+
+Results
+~~~~~~~
+
+The figures below are from ``syn/synth.sh build/synth --timing-only`` on the
+netlist of ``make synth`` of the core before the restructure (the design of
+the second synthesis attempt, with the trace built in). The restructured core
+has not been synthesized yet.
 
 .. list-table::
    :header-rows: 1
@@ -83,45 +315,38 @@ submodules.
      - Cells
      - Budget
    * - ``eel_fetch``
-     - 70949
-     - 10000
+     - 97616
+     - 30000
    * - ``eel_sched``
-     - 7748
-     - 5000
+     - 7877
+     - 10000
    * - ``eel_regfile``
-     - 135073
-     - 45000
+     - 131969
+     - 110000
    * - ``eel_xu`` X0
-     - 28052
-     - 12000
+     - 27914
+     - 28000
    * - ``eel_xu`` X1
-     - 27731
-     - 12000
+     - 27502
+     - 28000
    * - ``eel_du`` D0
-     - 7039
-     - 5000
+     - 8329
+     - 9000
    * - ``eel_du`` D1
-     - 7058
-     - 5000
+     - 8244
+     - 9000
    * - ``eel_flow``
-     - 25299
-     - 4000
+     - 50372
+     - 15000
    * - ``eel_ctl``
-     - 4518
-     - 5000
+     - 8215
+     - 8000
    * - Total
-     - 313469
-     - 105000
+     - 368040
+     - 240000
 
-The core is three times its budget. In ``eel_regfile`` each of the 28 read
-ports (``eel_bypass``) takes about 3800 cells, mostly its own 36-to-1 selection
-of the thread's registers, and the ports together hold about 107000 cells.
-Each of the four fetch threads (``eel_fetch_thread``) takes about 7600 cells.
-
-Timing at the slow corner
--------------------------
-
-No latch and no combinational loop is found.
+No latch and no combinational loop is found. The run fails on the
+input-to-output paths.
 
 .. list-table::
    :header-rows: 1
@@ -129,18 +354,15 @@ No latch and no combinational loop is found.
    * - Result
      - Value
    * - Worst negative slack
-     - -312.8 ps
-   * - Total negative slack
-     - -258560 ps
+     - -3464.9 ps
+   * - Worst negative slack without the input-to-output limit
+     - -964.9 ps
+   * - Total negative slack without the limit
+     - -1299104 ps
    * - Failing endpoints
-     - 1151 of 26916
-
-Every failing path starts in E1 at the immediate select (``b_imm``) of the
-X0 micro-op register, passes the ALU32 compare and the ``.new`` predicate
-resolution of ``eel_flow_cond``, and ends in a register written at the end of
-E1. The table gives the worst path per stage and unit.
-The stage is the one in which the logic runs, found from the name of the end
-register.
+     - 5622 of 32987
+   * - Input-to-output paths
+     - 36
 
 .. list-table::
    :header-rows: 1
@@ -152,177 +374,227 @@ register.
      - End register
    * - S
      - ``eel_sched``
-     - 1550.7
+     - 897.4
      - 0
-     - ``r_pkt_o``
+     - ``r_pkt_o`` (from ``sched_cfg_o`` of ``eel_ctl``)
    * - R
      - ``eel_regfile``
-     - 981.8
+     - 832.9
      - 0
      - ``opnd_o`` (load data from port 1)
    * - R
      - ``eel_flow``
-     - 1506.5
+     - 1380.7
      - 0
      - ``e1_offset_match_q``
    * - E1
      - ``eel_flow``
-     - -312.8
-     - 909
+     - -409.9
+     - 659
      - ``redirect_o``
-   * - E1
-     - ``eel_flow``
-     - -213.0
-     - 132
-     - ``owed_pc_q``
-   * - E1
-     - ``eel_xu`` X0
-     - -152.6
-     - 31
-     - ``lane_e2_o``
-   * - E1
-     - ``eel_du`` D1
-     - -108.8
-     - 27
-     - ``lane_e2_o``
-   * - E1
-     - ``eel_xu`` X1
-     - -105.8
-     - 25
-     - ``lane_e2_o``
-   * - E1
-     - ``eel_du`` D0
-     - -100.3
-     - 27
-     - ``lane_e2_o``
    * - E2
      - ``eel_xu`` X0
-     - 1190.4
+     - 1199.6
      - 0
      - ``e3_q``
    * - E3
-     - ``eel_xu`` X0
-     - 1811.7
+     - ``eel_sched``
+     - 1381.3
      - 0
-     - ``w_q``
+     - ``wake_w_q``
    * - W
-     - ``eel_regfile``
-     - 814.9
+     - ``eel_du`` D1
+     - 673.5
      - 0
-     - ``value_q`` (commit enable)
-   * - Output
+     - ``kept_q``
+   * - Other
      - ``eel_fetch``
-     - 328.9
-     - 0
-     - ``imem_req_o``
+     - -417.1
+     - 4927
+     - ``flight2_q``
 
-In the worst path the ALU32 compare of X0 is ready at 860 ps, the ``.new``
-resolution of ``eel_flow_cond`` takes a further 1300 ps because it evaluates
-the slot conditions in five serial rounds, and the branch and redirect logic
-of ``eel_flow`` adds 600 ps. The same resolution feeds ``en_e1_o``, which
-gates the E2 lanes of every slot.
-
-The figures above were taken before the ALU32 compares were given their own
-comparator, off the shared adder and its opcode decode. In a synthesis of
-``eel_alu32`` alone this moves the compare result from 1343 ps to 685 ps after
-the operands, for 21 more cells. The ``.new`` resolution remains too slow
-after this change. It can be made a late select: the enables of the four
-slots are computed from the micro-op fields alone for each of the 32 values of
-the five compare results (four slots and the compare-and-jump), and the
-compare results select one of them.
-
-Port-to-flop paths
-------------------
-
-Both paths start at ``dmem_rsp_i`` with the 1000 ps input delay.
+The E1 paths through the ``.new`` resolution and the redirect of ``eel_flow``
+fail by up to 410 ps, and the in-flight tracking of ``eel_fetch``
+(``flight2_q``) fails by 417 ps because the W decision reaches it in the same
+cycle.
 
 .. list-table::
    :header-rows: 1
 
-   * - Path
+   * - Port-to-flop path
      - Arrival (ps)
      - Slack (ps)
-   * - Load data through the byte extension of ``eel_du`` and the bypass into
-       the E1 operand registers (``opnd_o``)
-     - 1507
-     - 981.8
-   * - Retry code through the outcome of ``eel_flow`` into the register-file
-       write enables (``value_q``)
-     - 1648
-     - 814.9
+   * - Load data to the E1 operands
+     - 1656
+     - 832.9
+   * - Retry code to the commit enables
+     - 1659
+     - 803.1
+   * - Response code to the DU replay entries
+     - 1807
+     - 673.5
 
-Both paths meet timing with more than 800 ps to spare. The full paths are in
-``build/synth/sta_port_load.txt`` and ``build/synth/sta_port_retry.txt``.
+The input-to-output paths are the response code of data port 0 reaching all
+35 bits of ``imem_req_o`` through the W decision, and ``s_axi_wvalid_i``
+reaching ``s_axi_arready_o`` in ``eel_ctl``, where ``arready`` is held low in
+the cycle a write completes. The second path is outside the restructure and
+must be removed in ``eel_ctl``.
 
-Second attempt
---------------
+Layout
+------
 
-Two changes were made against the failing E1 paths: the unsigned compare of
-``eel_alu32`` was taken off the shared adder, and ``eel_flow_cond`` now
-resolves the chain of ``.new`` conditions for every combination of the five
-compare results from the early micro-op fields, so that the late compare
-results only select one combination. The figures below are from ``make synth``
-on the design after both changes, which by then also held memops, interrupts,
-the debug window and the loop start buffer.
+``make pnr`` lays out each unit alone with the stock flow, from synthesis of
+the unit through floorplan, placement, clock tree, global and detailed
+routing, fill and the final report with extracted parasitics. The full core,
+and the register file at full size, are far past what the router handles on
+the design machines, so the register file is laid out at reduced size and
+every other unit at full size. ``PNR_UNITS`` selects units, for example
+``make pnr PNR_UNITS=eel_du``. Each unit runs with ``EEL_LAYOUT=1`` and
+``NUM_CORES=2``, and its results are placed in
+``build/pnr/{results,reports,logs}/asap7/UNIT/base``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells
-     - Budget
-   * - ``eel_fetch``
-     - 97543
-     - 10000
-   * - ``eel_sched``
-     - 9763
-     - 5000
+     - Parameters
    * - ``eel_regfile``
-     - 132818
-     - 45000
-   * - ``eel_xu`` X0
-     - 27914
-     - 12000
-   * - ``eel_xu`` X1
-     - 27502
-     - 12000
-   * - ``eel_du`` D0
-     - 8329
-     - 5000
-   * - ``eel_du`` D1
-     - 8244
-     - 5000
-   * - ``eel_flow``
-     - 50577
-     - 4000
-   * - ``eel_ctl``
-     - 8249
-     - 5000
-   * - Total
-     - 370941
-     - 105000
+     - ``NUM_THREADS`` = 2, ``NUM_GPRS`` = 16
+   * - ``eel_xu``
+     - ``SLOT`` = 0
+   * - ``eel_du``
+     - ``PORT`` = 0
+   * - ``eel_fetch``, ``eel_sched``, ``eel_flow``, ``eel_ctl``
+     - ``NUM_THREADS`` = 4
+
+The floorplan is sized for 50% utilization and placement aims at a density of
+0.60. Both corners are defined (``CORNERS`` = WC BC, the SS and FF libraries),
+and the flow repairs setup and hold against both. The ports take the unit
+budgets of ``syn/constraint.sdc``, and reset is timed, so recovery and removal
+are checked once the reset net has been buffered in placement.
+
+``syn/pnr_report.py`` checks every unit and prints one line per unit and
+corner. The flow's own final report gives the worst corner only, so the script
+also loads the final database with its extracted parasitics
+(``6_final.odb``, ``6_final.spef``) through the flow's ``run`` target and
+times each corner on its own. A unit fails when:
+
+* a stage log is missing or left as ``.tmp.log`` (a failed stage), or a final
+  result is missing,
+* a section of ``6_finish.rpt`` is missing or holds a line that cannot be
+  read, or the route log, route metrics or ``5_route_drc.rpt`` are missing,
+* the detailed router reports a DRC violation, or a net is not routed,
+* slew, capacitance or fanout limits are violated,
+* setup or hold slack is negative at either corner,
+* the worst setup slack of the corner run differs from the final report by
+  more than 1 ps.
+
+The flow warns (STA-1111) that the XOR, XNOR and half-adder arcs of the fast
+library do not match those of the slow library. The warning comes from the
+platform's libraries and is left as it is.
+
+Only ``eel_du`` has been laid out so far, from the sources of the core before
+the restructure. The other units have not been run. The first run, with
+budgets that still scaled the fixed input delay of the data response, took 31
+minutes and 2.9 GB at most (in detailed routing) and failed on that budget:
 
 .. list-table::
    :header-rows: 1
 
-   * - Result
-     - Value
-   * - Worst negative slack
-     - -988.1 ps
-   * - Total negative slack
-     - -1321774 ps
-   * - Failing endpoints
-     - 5577 of 32981
-   * - Load data to the E1 operands
-     - +822.7 ps
-   * - Retry code to the commit enables
-     - +789.9 ps
+   * - Corner
+     - Instances
+     - Setup slack (ps)
+     - Failing
+     - Hold slack (ps)
+     - Failing
+     - DRC
+   * - WC
+     - 10341
+     - -328.9
+     - 2
+     - 19.7
+     - 0
+     - 0
+   * - BC
+     - 10341
+     - -291.0
+     - 2
+     - -4.4
+     - 6
+     - 0
 
-The E1 paths through ``eel_flow`` improved only to -295 ps (``redirect_o``),
-and the slot lanes of X0, X1, D0 and D1 still fail by 55 to 76 ps. The worst
-paths are new. The retry code of a data response now reaches the fetch request
-port (``imem_req_o``, -988 ps) and the fetch unit's in-flight tracking (-426 ps)
-through the same cycle, and also the empty-cycle counter of ``eel_ctl``
-(-258 ps). A port input must not reach a port output in one cycle, so the
-fetch request must be made independent of the W decision of the same cycle.
-These misses remain open after the two attempts.
+The failing setup path runs from ``dmem_rsp_i`` (1000 ps) to ``stat_w_o``,
+whose output delay of 1758 ps left the unit a negative budget. The failing
+hold path runs from ``preds_i`` to ``cmp_e1_o`` through the unit at the fast
+corner. The instance count includes tap, tie, buffer and hold cells, and the
+area is 1167.8 square microns.
+
+Gate-level check
+----------------
+
+``make gatesim`` runs one top-level test on the netlist of ``make synth``
+(``NETLIST`` selects another netlist). ``dv/gate/run.py`` assembles the case
+(``four_threads`` in interleaved mode by default), runs the instruction-set
+simulator, compiles the netlist with the ASAP7 standard-cell models of the
+platform (``verilog/stdcell``, RVT, typical corner) and the testbench
+``dv/gate/tb_gate.sv`` in Icarus Verilog, runs it and compares the results
+with the simulator. The netlist is never committed, and the run is not part of
+CI.
+
+The netlist has no delays and the cell models hold no initial value, so every
+flop starts at X and only reset brings the control state to a known value.
+The testbench holds ``rst_ni`` low for 10 cycles, drives every input at the
+falling clock edge and samples the outputs 2 ns later. The memory models
+answer every request two cycles later, an access to the data side with OK
+(unmapped addresses with ERROR) and never with RETRY, so no wake is sent. The
+loads of a cycle are served before its stores. Icarus ignores the timing
+checks of the cell models and warns about them.
+
+After reset the testbench writes SCHED with the mode, writes PC and
+CTRL.start of every thread of the image, and polls STATE until each thread is
+WAITING. It then halts each thread, reads its PC, and reads through the debug
+window every register that the thread writes in the simulator log together
+with R0, SCHED (C17) and TID (C18). Finally it writes every non-zero word of
+the TCM and the L2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Expected
+   * - ``imem_req_o.valid``, ``dmem_req_o[p].valid``, ``s_axi_awready_o``,
+       ``s_axi_wready_o``, ``s_axi_bvalid_o``, ``s_axi_arready_o``,
+       ``s_axi_rvalid_o`` in every cycle from the end of reset
+     - Known (0 or 1)
+   * - Address, size and write enable of every data request, address of every
+       fetch request
+     - Known
+   * - Every AXI transfer
+     - Completes within 2000 cycles with OKAY
+   * - Every started thread
+     - Reaches WAITING within 20000 cycles
+   * - PC after the halt
+     - The next PC of the thread's last record in the simulator log
+   * - Registers read through the debug window
+     - The simulator's state after the thread's last record, SCHED equal to
+       the mode and TID equal to the thread number
+   * - Memory words
+     - The image with the stores of the simulator log applied
+
+The check was run on the netlist of the core before the restructure (368040
+cells, trace built in). Icarus takes about 1 minute to compile it and 7
+minutes to simulate the case, with 1.7 GB of memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Mode
+     - Cycles
+     - Result
+   * - ``four_threads``
+     - 0
+     - 756
+     - Pass. Every control output is known from the first cycle after reset,
+       the four threads wait by cycle 257, and the 4 PCs, 37 registers and
+       24 memory words match the simulator.
