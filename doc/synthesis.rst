@@ -582,7 +582,8 @@ the TCM and the L2.
      - The image with the stores of the simulator log applied
 
 The check was run on the netlist of the core before the restructure (368040
-cells, trace built in). Icarus takes about 1 minute to compile it and 7
+cells, trace built in), in mode 0 by ``make gatesim`` and in mode 1 by
+``dv/gate/run.py --mode 1``. Icarus takes about 1 minute to compile it and 7
 minutes to simulate the case, with 1.7 GB of memory.
 
 .. list-table::
@@ -598,3 +599,7 @@ minutes to simulate the case, with 1.7 GB of memory.
      - Pass. Every control output is known from the first cycle after reset,
        the four threads wait by cycle 257, and the 4 PCs, 37 registers and
        24 memory words match the simulator.
+   * - ``four_threads``
+     - 1
+     - 716
+     - Pass, as in mode 0. The four threads wait by cycle 217.
