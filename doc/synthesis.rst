@@ -583,8 +583,8 @@ the TCM and the L2.
 
 The check was run on the netlist of the core before the restructure (368040
 cells, trace built in), with ``dv/gate/run.py --netlist`` (the command of
-``make gatesim``) in mode 0 and with ``--mode 1``. Icarus takes about 1 minute to compile it and 7
-minutes to simulate the case, with 1.7 GB of memory.
+``make gatesim``) in mode 0 and with ``--mode 1``. Icarus takes about 1 minute
+to compile it and 7 minutes to simulate the case, with 1.7 GB of memory.
 
 .. list-table::
    :header-rows: 1
