@@ -532,9 +532,9 @@ area is 1167.8 square microns.
 A second run with the budgets listed above was still in detailed routing when
 this was written. After global routing its worst setup slack was -55.0 ps at
 WC, again from ``dmem_rsp_i`` to ``stat_w_o``. That budget leaves the unit
-17 ps, its share of the 417 ps by which the W decision of the old core misses
-the fetch unit, so it is expected to open up once the budgets are derived from
-the restructured core.
+17 ps, its share of the 965 ps by which the response code of the old core
+misses ``imem_req_o`` in the same cycle, so it is expected to open up once the
+budgets are derived from the restructured core.
 
 Gate-level check
 ----------------
