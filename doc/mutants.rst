@@ -95,10 +95,11 @@ ISS. A survivor can later be moved to a directed top-level case.
 
    * - Files
      - Test
-   * - ``eel_decode_slot``, ``eel_decode``, ``eel_fetch_thread``,
-       ``eel_fetch``
+   * - ``eel_decode_slot``, ``eel_predecode``, ``eel_decode``,
+       ``eel_fetch_thread``, ``eel_fetch``
      - ``make -C dv/unit/decode run``
-   * - ``eel_sched``
+   * - ``eel_sched``, ``eel_sched_issue``, ``eel_sched_thread``,
+       ``eel_sched_irq``
      - ``make -C dv/unit/sched run``
    * - ``eel_bypass``, ``eel_regfile``
      - ``make -C dv/unit/regfile run``
@@ -112,6 +113,42 @@ ISS. A survivor can later be moved to a directed top-level case.
      - ``make -C dv/unit/flow run``
    * - ``eel_ctl``
      - ``make -C dv/unit/ctl run``
+
+Removed rows
+------------
+
+A row is identified by its old text. When the RTL moves a line, the row
+follows it to its new file and line number. Only a change of text removes a
+row, and so does a mutant that no longer builds. The rows below left the table
+when the scheduler and the flow unit were split into several files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Old text
+     - Reason
+   * - 11
+     - ``e1_stage.loop_wr = e1_act ? loop_wr : '0;`` in ``eel_flow``
+     - Line gone. The loop-write bits now come from ``eel_flow_branch``, and
+       the line reads ``outcome.loop_wr``.
+   * - 17
+     - ``loop_after[{e1_flow.fl.level, 1'b1}] = e1_flow.fl.regcount ? e1_rs :``
+       in ``eel_flow``
+     - Line gone. The loop setup moved to ``eel_flow_branch`` with new signal
+       names.
+   * - 29
+     - ``loop_upd_d.lc = loop_upd_d.level ? loop_after[LoopLc1] :
+       loop_after[LoopLc0];`` in ``eel_flow``
+     - Line gone. The statement now reads ``outcome.loop_after`` and is split
+       over two lines.
+   * - 30
+     - ``trace_cr_num = w_q.rte ? CR_STATUS : w_q.cr_num;`` in ``eel_flow``
+     - Line gone. The trace mux moved to ``eel_flow_commit`` and reads
+       ``w_i``.
+
+Row 13 differs from the scheduler's current line only in the spacing that
+Verible applied, so its old and new text were realigned and the row stays.
 
 Running
 -------

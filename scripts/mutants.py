@@ -406,7 +406,7 @@ def draw(args):
     random_stream(args.seed, source)
     for kind, lines in pools.items():
         (BUILD / f"pool_{args.seed}_{kind}.txt").write_text("\n".join(lines) + "\n")
-    control = args.count // 2
+    control = args.count // 2 if args.control is None else min(args.control, args.count)
     picked = {"control": shuffle(pools["control"], source)[:control],
               "datapath": shuffle(pools["datapath"], source)[:args.count - control]}
     number = max((int(row["number"]) for row in rows), default=0)
@@ -659,6 +659,7 @@ def main():
     parse_draw = commands.add_parser("draw", help="draw lines and add rows to the table")
     parse_draw.add_argument("--count", type=int, default=30)
     parse_draw.add_argument("--seed", type=int, default=1)
+    parse_draw.add_argument("--control", type=int, help="control rows among them, half by default")
     parse_draw.add_argument("--dry-run", action="store_true")
 
     parse_run = commands.add_parser("run", help="run the rows of the table")
