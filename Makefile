@@ -8,6 +8,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
+MUTANT_JOBS ?= 6
 
 .PHONY: all lint lint-verilator lint-slang elab test test-unit test-top iss clean
 
@@ -79,4 +80,4 @@ synth-unit:
 # mutation table, run outside CI
 .PHONY: mutants
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs 6 --record
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --record

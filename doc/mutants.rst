@@ -1,11 +1,11 @@
 Mutation testing
 ================
 
-The mutation table in ``dv/mutants/table.rst`` holds deliberate bugs that are
-planted one at a time in a copy of the RTL. Each row names the test that is
-expected to notice its bug. A mutant is killed when that test fails on the
-mutated copy and passes on the unmutated one. The table measures the
-testbenches, and none of its changes is ever applied to ``rtl/``.
+The mutation table in ``dv/mutants/table.rst`` holds deliberate bugs that
+test the testbenches. Each is planted alone in a copy of the RTL, and none is
+ever applied to ``rtl/``. Each row names the test that is expected to notice
+its bug. A mutant is killed when that test fails on the mutated copy and
+passes on the unmutated one.
 
 Drawing lines
 -------------
@@ -34,10 +34,25 @@ A line enters the pool of its class only if an operator of that class applies
 to it. Each pool is shuffled with
 ``shuf --random-source=build/mutants/random_<seed>.bin``, where the source is
 the concatenation of SHA-256 over ``"<seed>:<block>"`` for blocks 0 to 4095,
-and the first 15 lines of each pool are taken. The table is the stored draw.
-The first draw used seed 1 (``python3 scripts/mutants.py draw --count 30
---seed 1``). A later draw must use another seed, skips the lines already in
-the table and only adds rows.
+and the first lines of each pool are taken, half of the count from the
+control pool unless ``--control`` gives another number. The table is the
+stored draw. A later draw must use a seed that has not been used, skips the
+lines already in the table and only adds rows, numbered on from the highest
+row in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Command
+     - Rows
+   * - 1
+     - ``python3 scripts/mutants.py draw --count 30 --seed 1``
+     - 1 to 30, of which 11, 17, 29 and 30 were later removed
+   * - 2
+     - ``python3 scripts/mutants.py draw --count 4 --control 1 --seed 2``
+     - 29 to 32, one control row and three datapath rows to replace the
+       removed ones
 
 The operator of a row is taken from the operators of its class that apply to
 the line, in the order of the list below, as entry (n - 1) modulo their
@@ -120,12 +135,14 @@ Removed rows
 A row is identified by its old text. When the RTL moves a line, the row
 follows it to its new file and line number. Only a change of text removes a
 row, and so does a mutant that no longer builds. The rows below left the table
-when the scheduler and the flow unit were split into several files.
+when the scheduler and the flow unit were split into several files. Their
+numbers 29 and 30 were given again to rows of the second draw, so the list
+names them by seed.
 
 .. list-table::
    :header-rows: 1
 
-   * - Row
+   * - Seed 1 row
      - Old text
      - Reason
    * - 11
@@ -154,7 +171,8 @@ Running
 -------
 
 ``make mutants`` copies ``rtl/`` once into ``build/mutants/snapshot``, so that
-every run sees the same sources, and then runs up to six rows in parallel.
+every run sees the same sources, and then runs ``MUTANT_JOBS`` rows in
+parallel (six unless given, as in ``make mutants MUTANT_JOBS=3``).
 Each row gets its own copy in ``build/mutants/m<nn>/rtl``. The line is found
 by its old text, because line numbers drift as the RTL changes, and when the
 text occurs more than once the occurrence nearest to the recorded line number
@@ -198,6 +216,7 @@ whose test fails on the snapshot as well cannot be counted as killed.
 The script prints one line per row, the run time and the closing line
 ``N killed, N survived, N not built``, writes the results into the result
 column of the table and exits with status 1 if a survivor has no waiver. A
+row recorded as equivalent keeps that result while its mutant survives. A
 single row can be rerun with ``python3 scripts/mutants.py run --record <number>``.
 
 Results
@@ -206,6 +225,14 @@ Results
 The first draw (seed 1) gave 30 rows, 15 in control logic and 15 in the
 datapath. The first full run of ``make mutants`` took 919 s with six jobs on a
 shared eight-core machine, and every baseline passed.
+
+After the scheduler and the flow unit were split, 26 rows were moved to their
+new places and four were removed (see above). The second draw (seed 2) brought
+the table back to 30 rows, 15 in control logic and 15 in the datapath. Their
+tests are spread over the units as follows: 10 rows in ``decode``, 6 in ``xu``,
+5 in ``sched``, 5 in ``ctl``, 2 in ``flow`` and 2 in ``du``. The full run of
+``make mutants MUTANT_JOBS=3`` on this table took 1364 s on the shared
+machine, and every baseline passed.
 
 .. list-table::
    :header-rows: 1
@@ -227,6 +254,14 @@ shared eight-core machine, and every baseline passed.
      - 5
      - 0
      - 0
+   * - full run after the split and the second draw
+     - 28
+     - 2 (rows 4 and 9)
+     - 0
+   * - after the treatment below
+     - 29
+     - 1 equivalent, none waived
+     - 0
 
 Survivors
 ---------
@@ -240,17 +275,15 @@ Survivors
    * - 4
      - the PC write capture in ``eel_ctl`` is enabled when no PC write is
        pending
-     - ``tb_ctl`` does not check ``pc_wr_data_o``. The row was moved to the
-       top-level cases ``ctlreg`` and ``hwloop``, where the threads start at a
-       wrong address and the watchdog fails the run. Killed.
+     - The mutant passes on the value that ``wr_data`` held one cycle before
+       the write was accepted. The master of the core testbench usually sets
+       up the PC value a cycle early, so ``ctlreg`` and ``hwloop`` passed on
+       the split RTL. ``tb_ctl`` now writes a new PC to every thread and
+       compares ``pc_wr_data_o``, so the row runs against it again. Killed.
    * - 9
      - the default of ``wr_ok`` in ``eel_ctl`` is 0
      - Every region that can answer anything but DECERR assigns ``wr_ok``, so
        the default is never used. Proved with eqy (see below).
-   * - 11
-     - an inactive E1 packet carries all four loop-write bits in ``eel_flow``
-     - Waived. Such a packet never commits, and the loop registers and the
-       trace take ``loop_wr`` only on commit.
    * - 12
      - the EMPTY counter of ``eel_ctl`` does not count
      - ``tb_ctl`` now drives random performance events and compares every
@@ -274,6 +307,31 @@ Survivors
        decoded. The assertion ``FeDecodeFair`` of ``eel_fetch`` now bounds
        that order and fails every multi-thread run of ``tb_fetch``. Killed.
 
-The equivalence of row 9 is proved by ``eqy`` on ``eel_ctl`` alone, with
-``wr_ok`` and ``wr_known`` excluded from matching so that the response logic
-is compared as a whole.
+Row 11 of the first draw was waived until it was removed. An inactive E1
+packet never commits, and the loop registers and the trace take ``loop_wr``
+only on commit.
+
+Equivalence
+-----------
+
+``python3 dv/mutants/equiv.py`` proves the equivalent rows with ``eqy``. It
+plants the mutant in a copy of ``rtl/``, as ``run`` does, and compares the
+named module of the copy with the same module of ``rtl/``. Each partition is
+proved with the ``sat`` strategy by temporal induction, to a depth of 10, and
+the script exits with status 1 unless every partition is proved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Module
+     - Nets left out of matching
+     - Result
+   * - 9
+     - ``eel_ctl``
+     - ``wr_ok``, ``wr_known``
+     - equivalent, 316 partitions proved in 118 s
+
+The two nets are left out so that the write response is compared as a whole
+rather than through the changed default. The same setup applied to row 10
+fails on the partition of ``wr_resp``, which shows that the proof can fail.

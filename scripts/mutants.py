@@ -621,7 +621,9 @@ def run(args):
     if args.record:
         table = read_table(Path(args.table))
         for row in table:
-            if row["number"] in results:
+            # an equivalence proved by eqy or mcy stands while the mutant still survives
+            if row["number"] in results and not (row["result"] == "equivalent"
+                                                 and results[row["number"]] == "survived"):
                 row["result"] = results[row["number"]]
         write_table(table, Path(args.table))
     print(f"run time {time.time() - start:.0f} s")
