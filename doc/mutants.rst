@@ -164,6 +164,9 @@ names them by seed.
      - Line gone. The trace mux moved to ``eel_flow_commit`` and reads
        ``w_i``.
 
+Row 31 of the second draw happens to fall on the trace mux of the removed
+row 30, in its new place in ``eel_flow_commit``.
+
 Row 13 differs from the scheduler's current line only in the spacing that
 Verible applied, so its old and new text were realigned and the row stays.
 
@@ -232,7 +235,8 @@ the table back to 30 rows, 15 in control logic and 15 in the datapath. Their
 tests are spread over the units as follows: 10 rows in ``decode``, 6 in ``xu``,
 5 in ``sched``, 5 in ``ctl``, 2 in ``flow`` and 2 in ``du``. The full run of
 ``make mutants MUTANT_JOBS=3`` on this table took 1364 s on the shared
-machine, and every baseline passed.
+machine, and every baseline passed. After row 4 was treated, a second full
+run took 727 s, with every baseline passing again, and exited with status 0.
 
 .. list-table::
    :header-rows: 1
@@ -258,9 +262,9 @@ machine, and every baseline passed.
      - 28
      - 2 (rows 4 and 9)
      - 0
-   * - after the treatment below
+   * - second full run after the treatment below
      - 29
-     - 1 equivalent, none waived
+     - 1 (row 9, equivalent), none waived
      - 0
 
 Survivors

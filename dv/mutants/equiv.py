@@ -8,7 +8,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "scripts"))
 import mutants  # noqa: E402
 
-# rows proved equivalent: the module compared, its sources and the nets left out of matching
+# equivalent rows with their module, sources and unmatched nets
 PROOFS = {
     "9": {
         "top": "eel_ctl",
