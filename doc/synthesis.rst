@@ -529,12 +529,40 @@ hold path runs from ``preds_i`` to ``cmp_e1_o`` through the unit at the fast
 corner. The instance count includes tap, tie, buffer and hold cells, and the
 area is 1167.8 square microns.
 
-A second run with the budgets listed above was still in detailed routing when
-this was written. After global routing its worst setup slack was -55.0 ps at
-WC, again from ``dmem_rsp_i`` to ``stat_w_o``. That budget leaves the unit
-17 ps, its share of the 965 ps by which the response code of the old core
-misses ``imem_req_o`` in the same cycle, so it is expected to open up once the
-budgets are derived from the restructured core.
+The second run, ``make pnr PNR_UNITS=eel_du`` with the budgets listed above,
+completed every stage without a router DRC violation or an unrouted net, and
+fails on slack:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Instances
+     - Setup slack (ps)
+     - Failing
+     - Hold slack (ps)
+     - Failing
+     - DRC
+   * - WC
+     - 10407
+     - -53.6
+     - 2
+     - 18.7
+     - 0
+     - 0
+   * - BC
+     - 10407
+     - -16.0
+     - 2
+     - -4.5
+     - 3
+     - 0
+
+The setup misses are again from ``dmem_rsp_i`` to ``stat_w_o``. That budget
+leaves the unit 17 ps, its share of the 965 ps by which the response code of
+the old core misses ``imem_req_o`` in the same cycle, so it is expected to open
+up once the budgets are derived from the restructured core. The area is 1173.5
+square microns.
 
 Gate-level check
 ----------------
