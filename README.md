@@ -59,7 +59,7 @@ make lint test elab formal coverage mutants
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `rtl/eel_core.f` at 4 threads and 32 registers, and at 2 threads and 16 registers |
+| `make lint` | Verilator `-Wall` and slang on `rtl/eel_core.f` at 4 threads and 32 registers, at 2 threads and 16 registers, and with the trace on (`TRACE=1`) |
 | `make test` | Unit testbenches (`dv/run_unit.py`), then every program of `dv/tests/cases` and the random programs on the RTL in both modes with and without injected retries, each thread's commit log compared with the ISS (`dv/run_tests.py`) |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make model` | The Murphi models (needs the Debian package `rumur`), outside CI |
@@ -67,7 +67,10 @@ make lint test elab formal coverage mutants
 | `make formal` | SymbiYosys proofs at two threads and eight registers of the reservation bound, the scoreboard and commit atomicity (`doc/formal.rst`) |
 | `make coverage` | Line, branch and cover-point coverage over the unit and top-level tests (`doc/coverage.rst`) |
 | `make mutants` | The mutation table of deliberate test bugs (`doc/mutants.rst`) |
-| `make synth` | Synthesis of the full-size core on ASAP7 and timing at the slow corner (`doc/synthesis.rst`), outside CI |
+| `make synth` | Synthesis of the full-size core on ASAP7 with the trace off and timing at the slow corner (`doc/synthesis.rst`), outside CI |
+| `make synth-unit UNIT=... PARAMS=...` | The same for one unit alone, outside CI |
+| `make pnr` | Layout with the OpenROAD flow unit by unit from one `syn/config.mk` and one SDC, `eel_regfile` at 2 threads and 16 registers and every other unit at full size, both corners (`doc/synthesis.rst`), outside CI |
+| `make gatesim` | The netlist of `make synth` in Icarus Verilog with the ASAP7 cell models, started from X, running one program checked against the ISS through memory and debug-window reads, outside CI |
 
 The Murphi models need `rumur`, which Debian serves under that name.
 
@@ -109,14 +112,14 @@ cycles one after the other.
 
 | Feature | Unit | Top-level test |
 |---|---|---|
-| Packets of one to four words, duplex subinstructions, right-aligned slot rule, every illegal-packet rule | `eel_fetch` | `duplex`, `illegal`, `c_base_dest_illegal`, random programs |
-| Per-thread fetch queues with retry and error handling, loop back-edge prediction, loop-0 buffer, loop start lines | `eel_fetch` | `hwloop`, `loop_threads`, `c_loop_lines`, `fetch_error` |
-| Interleaved and dynamic issue, reservation, scoreboard, park and wake | `eel_sched` | every case in both modes, `m_dyn_chain`, `m_resv`, `c_mode_switch_park` |
+| Packets of one to four words, duplex subinstructions, right-aligned slot rule, every illegal-packet rule (a predicate writer conditional on a `.new` predicate included) | `eel_fetch` | `duplex`, `illegal`, `c_base_dest_illegal`, `c_new_chain_illegal`, random programs |
+| Per-thread queues of pre-decoded packets with retry and error handling, opcode decode in R, loop back-edge prediction, loop-0 buffer, loop start lines, fair fetch and decode arbitration | `eel_fetch` | `hwloop`, `loop_threads`, `c_loop_lines`, `fetch_error`, `m_fetch_fair` |
+| Interleaved and dynamic issue, reservation, scoreboard, park and wake on the registered W decision, memop starvation hold | `eel_sched` | every case in both modes, `m_dyn_chain`, `m_resv`, `c_mode_switch_park`, `c_memop_behind_fault`, `c_memop_two_loops` |
 | 4 x 32 x 32-bit registers with pairs, P0 to P3, M0, M1, CS0, CS1, USR, HIST, bypass and atomic commit | `eel_regfile` | every case |
 | ALU32 in every slot; SIMD, multiplies, dot product, sliding-window FIR, complex multiply, LMS multiply-accumulate, SAD, ACS with HIST in X0 and X1 | `eel_xu`, `eel_alu32` | `alu32`, `xu`, the six kernels `k_*` |
-| Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*`, `c_fault_entry_clear` |
-| Conditions and `.new` predicates, branches, compare-and-jump, two loop levels, precise exceptions, trap and rte, wait, commit trace | `eel_flow` | `pred_new`, `flow`, `c_loop_end_branch`, `trap`, `misalign`, `data_error`, `c_error_beats_retry` |
-| Interrupt routing and priority, wait and resume, the reserved thread's vector buffer | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*`, `a_irq_route`, `a_irq_route_busy` |
+| Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*`, `c_fault_entry_clear`, `c_replay_other_thread` |
+| Conditions and one-level `.new` predicates, branches, compare-and-jump, two loop levels, precise exceptions, trap and rte, wait, commit trace (with `TRACE` set) | `eel_flow` | `pred_new`, `c_new_disabled_producer`, `c_pred_new_disabled`, `flow`, `c_loop_end_branch`, `trap`, `misalign`, `data_error`, `c_error_beats_retry` |
+| Interrupt routing and priority, wait and resume, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel` included), `a_irq_route`, `a_irq_route_busy` |
 | AXI4-Lite control port: thread start, halt, resume, step, debug window, counters | `eel_ctl` | `a_step`, `a_debug_regs`, halt and mode-change runs, error responses in every run |
 
 Every program runs in interleaved and dynamic mode, with and without injected
