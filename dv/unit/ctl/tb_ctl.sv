@@ -409,6 +409,9 @@ module tb_ctl
         expect_read(block + 12'h080 + 12'(4 * NUM_GPRS), '0, RespDecerr);
       end
       expect_read(block + 12'h008, pc[t], RespOkay);
+
+      // write-only control
+      expect_read(block, '0, RespOkay);
     end
     if (NUM_THREADS < MaxThreads) begin
       expect_read(12'h400 + 12'(NUM_THREADS * 12'h200) + 12'h080, '0, RespDecerr);
@@ -422,6 +425,8 @@ module tb_ctl
     logic [31:0] parks;
     logic [31:0] macs;
     logic [1:0][3:0] last_macs;
+    logic [31:0] data;
+    logic [1:0] resp;
 
     expect_write(12'h02C, 32'h1, RespOkay);
     for (int t = 0; t < MaxThreads; t++) issued[t] = '0;
@@ -464,6 +469,11 @@ module tb_ctl
     expect_write(12'h02C, 32'h1, RespOkay);
     expect_read(12'h024, '0, RespOkay);
     expect_read(12'h020, '0, RespOkay);
+
+    // PERF_CLEAR is a mapped register, so a read of it is not answered DECERR
+    axi_read(12'h02C, data, resp);
+    checks++;
+    if (resp !== RespOkay) fail($sformatf("read of PERF_CLEAR answered %0d", resp));
   endtask
 
   // pc writes of halted threads reach the core with their thread and value
