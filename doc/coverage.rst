@@ -274,11 +274,12 @@ Both totals meet the target. The package and ``eel_core`` hold no statements
 and have no points. ``verilator_coverage`` prints lower figures in its own
 summary because it counts every instance and the testbench code separately.
 
-One branch point was not hit: the else arm in ``eel_fetch_thread`` taken
-when a line copied into the loop-start buffer is answered ERROR. It is
-reachable and is counted as missed. ``c_fetch_edge_lines`` places a loop at
-the last line of the instruction memory for it, but that loop did not reach
-the point.
+One branch point was not hit and is counted as missed: the else arm in
+``eel_fetch_thread`` taken when a line copied into the loop-start buffer is
+answered ERROR. The lines copied are those of a loop body that has already
+run, and the testbench instruction memory answers ERROR by address only, so
+the point needs an error injected into a fetch that succeeded before. The
+testbench has no such option yet.
 
 Every cover point of the test plan was hit, the least often
 ``eel_cover.ExcFetchError`` with 12 hits. Every cover point of the RTL was hit
@@ -294,7 +295,7 @@ as well.
    * - ``eel_fetch.FeFetchPassed``
      - 40319
    * - ``eel_flow.BranchRedirect``
-     - 30073
+     - 30061
    * - ``eel_flow.DoomedPacket``
      - 643
    * - ``eel_flow.LoopBothEnds``
@@ -329,7 +330,7 @@ The directed tests added for this measurement are listed below.
    * - ``i_irq_entry_read``
      - ELR and SSR read by the first handler packet while the entry is in W
        (``eel_flow``)
-   * - ``c_fetch_edge_lines``
+   * - ``c_vector_line_faults``
      - Vector lines with a parse field of 11, a packet longer than four words
        and a fetch error (``eel_fetch``)
    * - ``ctl`` unit testbench
