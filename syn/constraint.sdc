@@ -14,156 +14,159 @@ set core_output_min 0
 # begin budgets
 set budgets {
   eel_fetch {
-    evb_i {97 26}
-    fetch_en_i {329 66}
-    head_pkt_o {1831 -44}
-    head_valid_o {1862 21}
+    evb_i {149 42}
+    fetch_en_i {296 59}
+    head_pkt_o {1436 -32}
+    head_valid_o {1341 10}
     imem_req_o {1000 0}
     imem_rsp_i {1000 0}
-    loop_upd_i {974 41}
-    pop_tid_i {1110 61}
-    pop_valid_i {1384 100}
-    redirect_i {135 10}
+    loop_upd_i {1104 44}
+    pop_tid_i {1984 84}
+    pop_valid_i {1977 84}
+    r_pkt_i {222 53}
+    r_pkt_o {1227 -64}
+    redirect_i {386 24}
     rst_ni {1000 0}
-    run_i {293 23}
-    sched_cfg_i {110 25}
-    vec_ready_o {2081 -33}
-    vec_sel_i {477 66}
+    run_i {262 29}
+    sched_cfg_i {179 13}
+    vec_ready_o {1741 -69}
+    vec_sel_i {830 34}
   }
   eel_sched {
-    abandon_o {580 -92}
-    dbg_i {124 30}
-    fetch_en_o {2171 -66}
-    head_pkt_i {669 44}
-    head_valid_i {638 -21}
-    irq_ie_i {152 3}
-    irq_park_o {2233 -57}
-    irq_req_i {100 -1}
-    perf_empty_o {944 -48}
-    perf_issue_o {1139 -102}
-    perf_issue_tid_o {1421 -71}
-    pipe_o {2316 -77}
-    pop_tid_o {1390 -61}
-    pop_valid_o {1116 -100}
-    r_pkt_o {2382 -50}
-    redirect_i {135 10}
+    abandon_o {321 -81}
+    dbg_i {274 24}
+    fetch_en_o {2204 -59}
+    head_pkt_i {1064 32}
+    head_valid_i {1159 -10}
+    irq_ie_i {227 38}
+    irq_park_o {2033 -85}
+    irq_req_i {176 17}
+    perf_empty_o {20 -122}
+    perf_issue_o {572 -98}
+    perf_issue_tid_o {759 -97}
+    pipe_o {2186 -86}
+    pop_tid_o {516 -84}
+    pop_valid_o {523 -84}
+    r_pkt_o {2278 -53}
+    redirect_i {386 24}
     rst_ni {1000 0}
-    run_ctl_i {97 38}
-    sched_cfg_i {110 25}
-    state_o {2358 -57}
-    vec_issue_o {426 -71}
-    vec_ready_i {419 33}
-    vec_sel_o {2023 -66}
+    run_ctl_i {162 38}
+    sched_cfg_i {179 13}
+    state_o {2233 -56}
+    vec_issue_o {434 -63}
+    vec_ready_i {759 69}
+    vec_sel_o {1670 -34}
     wake_i {1000 0}
-    wdec_i {1267 50}
+    wdec_i {210 26}
   }
   eel_regfile {
-    base_e2_i {1293 69}
+    base_e2_i {1299 70}
     cs_o {2246 48}
-    flow_res_i {574 64}
-    hist_o {1792 -51}
-    lane_e2_i {954 30}
-    ld_w_i {1667 -7}
-    opnd_o {2338 -49}
-    pipe_i {184 77}
-    pred_e2_i {1338 14}
-    preds_o {2347 9}
-    r_pkt_i {118 50}
-    rf_trace_o {205 -54}
+    flow_res_i {755 64}
+    hist_o {1790 -51}
+    lane_e2_i {1041 29}
+    ld_w_i {1579 -47}
+    opnd_o {2271 -49}
+    pipe_i {314 86}
+    pred_e2_i {1282 14}
+    preds_o {2194 20}
+    r_pkt_i {1273 64}
+    rf_trace_o {1000 0}
     rst_ni {1000 0}
-    usr_o {1732 20}
-    wdec_i {1267 50}
-    xu_w_i {999 33}
+    usr_o {1798 30}
+    wdec_i {1756 60}
+    xu_w_i {312 27}
   }
   eel_xu {
-    cmp_e1_o {1522 -47}
-    en_e1_i {1933 71}
-    hist_i {708 51}
-    lane_e2_o {1683 -30}
-    macs_o {1972 -21}
-    opnd_i {182 49}
-    pipe_i {184 77}
-    pred_e2_o {1270 -14}
-    preds_i {153 -9}
-    r_uop_i {294 50}
+    cmp_e1_o {1433 -47}
+    en_e1_i {1441 57}
+    hist_i {710 51}
+    lane_e2_o {1386 -29}
+    macs_o {833 -45}
+    opnd_i {218 49}
+    pipe_i {314 86}
+    pred_e2_o {1218 -14}
+    preds_i {306 -20}
+    r_uop_i {1252 74}
     rst_ni {1000 0}
-    w_o {1501 -7}
+    w_o {2188 -27}
   }
   eel_du {
-    abandon_i {1920 92}
-    base_e2_o {1289 -69}
-    cmp_e1_o {1436 -127}
+    abandon_i {2179 81}
+    base_e2_o {1201 -70}
+    cmp_e1_o {1363 -127}
     cs_i {254 -48}
     dmem_req_o {1000 0}
     dmem_rsp_i {1000 0}
-    en_e1_i {1916 75}
-    lane_e2_o {2131 -30}
-    ld_w_o {833 -5}
-    misalign_e1_o {208 -68}
-    opnd_i {173 35}
-    pipe_i {184 77}
-    pred_e2_o {1300 -14}
-    preds_i {153 -9}
-    r_mwr_i {1402 51}
-    r_uop_i {322 57}
-    req_ok_e1_i {2418 53}
+    en_e1_i {1468 62}
+    lane_e2_o {1376 -29}
+    ld_w_o {921 47}
+    misalign_e1_o {416 -68}
+    opnd_i {186 35}
+    pipe_i {314 86}
+    pred_e2_o {1191 -14}
+    preds_i {306 -20}
+    r_mwr_i {1700 66}
+    r_uop_i {1248 61}
+    req_ok_e1_i {2336 53}
     rst_ni {1000 0}
-    st_w_o {343 -55}
-    stat_w_o {1483 -1}
-    wdec_i {1267 50}
+    st_w_o {1000 0}
+    stat_w_o {1435 4}
+    wdec_i {1756 60}
   }
   eel_flow {
-    cmp_e1_i {968 47}
-    dbg_rsp_o {875 -26}
-    dstat_w_i {1017 1}
-    en_e1_o {584 -75}
-    evb_o {2403 -26}
-    flow_res_o {1926 -64}
-    hist_i {708 51}
-    irq_ie_o {2348 -3}
-    irq_park_i {267 57}
-    loop_upd_o {1526 -41}
-    misalign_e1_i {2292 68}
-    opnd_i {162 49}
-    pc_o {2117 -37}
-    pc_wr_data_i {1149 35}
-    pc_wr_tid_i {537 36}
-    pc_wr_valid_i {505 -37}
-    pipe_i {184 77}
-    preds_i {153 -9}
-    r_pkt_i {118 50}
-    redirect_o {2365 -10}
-    req_ok_e1_o {82 -53}
-    rf_trace_i {2295 54}
+    cmp_e1_i {1133 47}
+    dbg_rsp_o {825 -26}
+    dstat_w_i {1065 0}
+    en_e1_o {1077 -61}
+    evb_o {2351 -42}
+    flow_res_o {1745 -64}
+    hist_i {710 51}
+    irq_ie_o {2273 -38}
+    irq_park_i {467 85}
+    loop_upd_o {1396 -44}
+    misalign_e1_i {2084 68}
+    opnd_i {229 49}
+    pc_o {2166 -34}
+    pc_wr_data_i {1084 39}
+    pc_wr_tid_i {601 37}
+    pc_wr_valid_i {588 -1}
+    pipe_i {314 86}
+    preds_i {306 -20}
+    r_pkt_i {1273 64}
+    redirect_o {2114 -24}
+    req_ok_e1_o {164 -53}
+    rf_trace_i {1000 0}
     rst_ni {1000 0}
-    run_ctl_i {97 38}
-    run_o {2207 -23}
-    sched_cfg_i {110 25}
+    run_ctl_i {162 38}
+    run_o {2238 -29}
+    sched_cfg_i {179 13}
     sched_wr_data_o {998 -35}
     sched_wr_valid_o {1352 -37}
-    st_w_i {2147 56}
+    st_w_i {1000 0}
     trace_o {1000 0}
-    usr_i {768 -20}
-    vec_issue_i {2074 71}
-    wdec_o {1233 -50}
+    usr_i {702 -30}
+    vec_issue_i {2066 63}
+    wdec_o {744 -60}
+    wdec_q_o {2290 -26}
   }
   eel_ctl {
-    dbg_req_o {2376 -30}
-    dbg_rsp_i {1625 26}
+    dbg_req_o {2226 -24}
+    dbg_rsp_i {1675 26}
     irq_i {1000 0}
-    irq_req_o {2400 1}
-    pc_i {383 37}
-    pc_wr_data_o {1351 -35}
-    pc_wr_tid_o {1963 -36}
-    pc_wr_valid_o {1995 37}
-    perf_empty_i {1556 48}
-    perf_issue_i {1361 102}
-    perf_issue_tid_i {1079 71}
-    perf_macs_commit_i {1387 89}
-    perf_macs_i {528 21}
-    perf_park_i {1446 91}
+    irq_req_o {2324 -17}
+    pc_i {334 34}
+    pc_wr_data_o {1416 -39}
+    pc_wr_tid_o {1899 -37}
+    pc_wr_valid_o {1912 1}
+    perf_empty_i {2480 122}
+    perf_issue_i {1928 98}
+    perf_issue_tid_i {1741 97}
+    perf_macs_commit_i {412 44}
+    perf_macs_i {1667 45}
+    perf_park_i {344 48}
     rst_ni {1000 0}
-    run_ctl_o {2403 -38}
+    run_ctl_o {2338 -38}
     s_axi_araddr_i {1000 0}
     s_axi_arready_o {1000 0}
     s_axi_arvalid_i {1000 0}
@@ -181,10 +184,10 @@ set budgets {
     s_axi_wready_o {1000 0}
     s_axi_wstrb_i {1000 0}
     s_axi_wvalid_i {1000 0}
-    sched_cfg_o {2390 -25}
+    sched_cfg_o {2321 -13}
     sched_wr_data_i {1502 35}
     sched_wr_valid_i {1148 37}
-    state_i {142 57}
+    state_i {267 56}
   }
 }
 # end budgets
