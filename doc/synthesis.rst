@@ -121,144 +121,141 @@ values are in the budget block of ``syn/constraint.sdc``, which is written by
    python3 syn/budget.py build/synth/sta_boundary.tsv --sdc syn/constraint.sdc
    python3 syn/budget.py build/synth/sta_boundary.tsv --rst
 
-The table was derived from the core before the restructure of the timing and
-area closure (the run under Results). It must be derived again from the
-restructured core, whose new ports (``r_pkt_i`` of ``eel_fetch``,
-``wdec_q_o`` of ``eel_flow``) have no budget yet. In layout a port without a
-budget is an error, and ``make synth-unit`` uses the core's delays for it with
-a warning. ``eel_xu`` takes the budgets of X0 and ``eel_du`` those of D0.
+The table was derived from the closing run of the restructured core (under
+Results). In layout a port without a budget is an error, and ``make
+synth-unit`` uses the core's delays for it with a warning. ``eel_xu`` takes
+the budgets of X0 and ``eel_du`` those of D0.
 
 .. csv-table::
    :header: "Unit", "Port", "Maximum (ps)", "Minimum (ps)"
 
-   "``eel_fetch``", "``evb_i``", 97, 26
-   "``eel_fetch``", "``fetch_en_i``", 329, 66
-   "``eel_fetch``", "``head_pkt_o``", 1831, -44
-   "``eel_fetch``", "``head_valid_o``", 1862, 21
-   "``eel_fetch``", "``loop_upd_i``", 974, 41
-   "``eel_fetch``", "``pop_tid_i``", 1110, 61
-   "``eel_fetch``", "``pop_valid_i``", 1384, 100
-   "``eel_fetch``", "``redirect_i``", 135, 10
-   "``eel_fetch``", "``run_i``", 293, 23
-   "``eel_fetch``", "``sched_cfg_i``", 110, 25
-   "``eel_fetch``", "``vec_ready_o``", 2081, -33
-   "``eel_fetch``", "``vec_sel_i``", 477, 66
-   "``eel_sched``", "``abandon_o``", 580, -92
-   "``eel_sched``", "``dbg_i``", 124, 30
-   "``eel_sched``", "``fetch_en_o``", 2171, -66
-   "``eel_sched``", "``head_pkt_i``", 669, 44
-   "``eel_sched``", "``head_valid_i``", 638, -21
-   "``eel_sched``", "``irq_ie_i``", 152, 3
-   "``eel_sched``", "``irq_park_o``", 2233, -57
-   "``eel_sched``", "``irq_req_i``", 100, -1
-   "``eel_sched``", "``perf_empty_o``", 944, -48
-   "``eel_sched``", "``perf_issue_o``", 1139, -102
-   "``eel_sched``", "``perf_issue_tid_o``", 1421, -71
-   "``eel_sched``", "``pipe_o``", 2316, -77
-   "``eel_sched``", "``pop_tid_o``", 1390, -61
-   "``eel_sched``", "``pop_valid_o``", 1116, -100
-   "``eel_sched``", "``r_pkt_o``", 2382, -50
-   "``eel_sched``", "``redirect_i``", 135, 10
-   "``eel_sched``", "``run_ctl_i``", 97, 38
-   "``eel_sched``", "``sched_cfg_i``", 110, 25
-   "``eel_sched``", "``state_o``", 2358, -57
-   "``eel_sched``", "``vec_issue_o``", 426, -71
-   "``eel_sched``", "``vec_ready_i``", 419, 33
-   "``eel_sched``", "``vec_sel_o``", 2023, -66
-   "``eel_sched``", "``wdec_i``", 1267, 50
-   "``eel_regfile``", "``base_e2_i``", 1293, 69
+   "``eel_fetch``", "``evb_i``", 149, 42
+   "``eel_fetch``", "``fetch_en_i``", 296, 59
+   "``eel_fetch``", "``head_pkt_o``", 1436, -32
+   "``eel_fetch``", "``head_valid_o``", 1341, 10
+   "``eel_fetch``", "``loop_upd_i``", 1104, 44
+   "``eel_fetch``", "``pop_tid_i``", 1984, 84
+   "``eel_fetch``", "``pop_valid_i``", 1977, 84
+   "``eel_fetch``", "``r_pkt_i``", 222, 53
+   "``eel_fetch``", "``r_pkt_o``", 1227, -64
+   "``eel_fetch``", "``redirect_i``", 386, 24
+   "``eel_fetch``", "``run_i``", 262, 29
+   "``eel_fetch``", "``sched_cfg_i``", 179, 13
+   "``eel_fetch``", "``vec_ready_o``", 1741, -69
+   "``eel_fetch``", "``vec_sel_i``", 830, 34
+   "``eel_sched``", "``abandon_o``", 321, -81
+   "``eel_sched``", "``dbg_i``", 274, 24
+   "``eel_sched``", "``fetch_en_o``", 2204, -59
+   "``eel_sched``", "``head_pkt_i``", 1064, 32
+   "``eel_sched``", "``head_valid_i``", 1159, -10
+   "``eel_sched``", "``irq_ie_i``", 227, 38
+   "``eel_sched``", "``irq_park_o``", 2033, -85
+   "``eel_sched``", "``irq_req_i``", 176, 17
+   "``eel_sched``", "``perf_empty_o``", 20, -122
+   "``eel_sched``", "``perf_issue_o``", 572, -98
+   "``eel_sched``", "``perf_issue_tid_o``", 759, -97
+   "``eel_sched``", "``pipe_o``", 2186, -86
+   "``eel_sched``", "``pop_tid_o``", 516, -84
+   "``eel_sched``", "``pop_valid_o``", 523, -84
+   "``eel_sched``", "``r_pkt_o``", 2278, -53
+   "``eel_sched``", "``redirect_i``", 386, 24
+   "``eel_sched``", "``run_ctl_i``", 162, 38
+   "``eel_sched``", "``sched_cfg_i``", 179, 13
+   "``eel_sched``", "``state_o``", 2233, -56
+   "``eel_sched``", "``vec_issue_o``", 434, -63
+   "``eel_sched``", "``vec_ready_i``", 759, 69
+   "``eel_sched``", "``vec_sel_o``", 1670, -34
+   "``eel_sched``", "``wdec_i``", 210, 26
+   "``eel_regfile``", "``base_e2_i``", 1299, 70
    "``eel_regfile``", "``cs_o``", 2246, 48
-   "``eel_regfile``", "``flow_res_i``", 574, 64
-   "``eel_regfile``", "``hist_o``", 1792, -51
-   "``eel_regfile``", "``lane_e2_i``", 954, 30
-   "``eel_regfile``", "``ld_w_i``", 1667, -7
-   "``eel_regfile``", "``opnd_o``", 2338, -49
-   "``eel_regfile``", "``pipe_i``", 184, 77
-   "``eel_regfile``", "``pred_e2_i``", 1338, 14
-   "``eel_regfile``", "``preds_o``", 2347, 9
-   "``eel_regfile``", "``r_pkt_i``", 118, 50
-   "``eel_regfile``", "``rf_trace_o``", 205, -54
-   "``eel_regfile``", "``usr_o``", 1732, 20
-   "``eel_regfile``", "``wdec_i``", 1267, 50
-   "``eel_regfile``", "``xu_w_i``", 999, 33
-   "``eel_xu``", "``cmp_e1_o``", 1522, -47
-   "``eel_xu``", "``en_e1_i``", 1933, 71
-   "``eel_xu``", "``hist_i``", 708, 51
-   "``eel_xu``", "``lane_e2_o``", 1683, -30
-   "``eel_xu``", "``macs_o``", 1972, -21
-   "``eel_xu``", "``opnd_i``", 182, 49
-   "``eel_xu``", "``pipe_i``", 184, 77
-   "``eel_xu``", "``pred_e2_o``", 1270, -14
-   "``eel_xu``", "``preds_i``", 153, -9
-   "``eel_xu``", "``r_uop_i``", 294, 50
-   "``eel_xu``", "``w_o``", 1501, -7
-   "``eel_du``", "``abandon_i``", 1920, 92
-   "``eel_du``", "``base_e2_o``", 1289, -69
-   "``eel_du``", "``cmp_e1_o``", 1436, -127
+   "``eel_regfile``", "``flow_res_i``", 755, 64
+   "``eel_regfile``", "``hist_o``", 1790, -51
+   "``eel_regfile``", "``lane_e2_i``", 1041, 29
+   "``eel_regfile``", "``ld_w_i``", 1579, -47
+   "``eel_regfile``", "``opnd_o``", 2271, -49
+   "``eel_regfile``", "``pipe_i``", 314, 86
+   "``eel_regfile``", "``pred_e2_i``", 1282, 14
+   "``eel_regfile``", "``preds_o``", 2194, 20
+   "``eel_regfile``", "``r_pkt_i``", 1273, 64
+   "``eel_regfile``", "``usr_o``", 1798, 30
+   "``eel_regfile``", "``wdec_i``", 1756, 60
+   "``eel_regfile``", "``xu_w_i``", 312, 27
+   "``eel_xu``", "``cmp_e1_o``", 1433, -47
+   "``eel_xu``", "``en_e1_i``", 1441, 57
+   "``eel_xu``", "``hist_i``", 710, 51
+   "``eel_xu``", "``lane_e2_o``", 1386, -29
+   "``eel_xu``", "``macs_o``", 833, -45
+   "``eel_xu``", "``opnd_i``", 218, 49
+   "``eel_xu``", "``pipe_i``", 314, 86
+   "``eel_xu``", "``pred_e2_o``", 1218, -14
+   "``eel_xu``", "``preds_i``", 306, -20
+   "``eel_xu``", "``r_uop_i``", 1252, 74
+   "``eel_xu``", "``w_o``", 2188, -27
+   "``eel_du``", "``abandon_i``", 2179, 81
+   "``eel_du``", "``base_e2_o``", 1201, -70
+   "``eel_du``", "``cmp_e1_o``", 1363, -127
    "``eel_du``", "``cs_i``", 254, -48
-   "``eel_du``", "``en_e1_i``", 1916, 75
-   "``eel_du``", "``lane_e2_o``", 2131, -30
-   "``eel_du``", "``ld_w_o``", 833, -5
-   "``eel_du``", "``misalign_e1_o``", 208, -68
-   "``eel_du``", "``opnd_i``", 173, 35
-   "``eel_du``", "``pipe_i``", 184, 77
-   "``eel_du``", "``pred_e2_o``", 1300, -14
-   "``eel_du``", "``preds_i``", 153, -9
-   "``eel_du``", "``r_mwr_i``", 1402, 51
-   "``eel_du``", "``r_uop_i``", 322, 57
-   "``eel_du``", "``req_ok_e1_i``", 2418, 53
-   "``eel_du``", "``st_w_o``", 343, -55
-   "``eel_du``", "``stat_w_o``", 1483, -1
-   "``eel_du``", "``wdec_i``", 1267, 50
-   "``eel_flow``", "``cmp_e1_i``", 968, 47
-   "``eel_flow``", "``dbg_rsp_o``", 875, -26
-   "``eel_flow``", "``dstat_w_i``", 1017, 1
-   "``eel_flow``", "``en_e1_o``", 584, -75
-   "``eel_flow``", "``evb_o``", 2403, -26
-   "``eel_flow``", "``flow_res_o``", 1926, -64
-   "``eel_flow``", "``hist_i``", 708, 51
-   "``eel_flow``", "``irq_ie_o``", 2348, -3
-   "``eel_flow``", "``irq_park_i``", 267, 57
-   "``eel_flow``", "``loop_upd_o``", 1526, -41
-   "``eel_flow``", "``misalign_e1_i``", 2292, 68
-   "``eel_flow``", "``opnd_i``", 162, 49
-   "``eel_flow``", "``pc_o``", 2117, -37
-   "``eel_flow``", "``pc_wr_data_i``", 1149, 35
-   "``eel_flow``", "``pc_wr_tid_i``", 537, 36
-   "``eel_flow``", "``pc_wr_valid_i``", 505, -37
-   "``eel_flow``", "``pipe_i``", 184, 77
-   "``eel_flow``", "``preds_i``", 153, -9
-   "``eel_flow``", "``r_pkt_i``", 118, 50
-   "``eel_flow``", "``redirect_o``", 2365, -10
-   "``eel_flow``", "``req_ok_e1_o``", 82, -53
-   "``eel_flow``", "``rf_trace_i``", 2295, 54
-   "``eel_flow``", "``run_ctl_i``", 97, 38
-   "``eel_flow``", "``run_o``", 2207, -23
-   "``eel_flow``", "``sched_cfg_i``", 110, 25
+   "``eel_du``", "``en_e1_i``", 1468, 62
+   "``eel_du``", "``lane_e2_o``", 1376, -29
+   "``eel_du``", "``ld_w_o``", 921, 47
+   "``eel_du``", "``misalign_e1_o``", 416, -68
+   "``eel_du``", "``opnd_i``", 186, 35
+   "``eel_du``", "``pipe_i``", 314, 86
+   "``eel_du``", "``pred_e2_o``", 1191, -14
+   "``eel_du``", "``preds_i``", 306, -20
+   "``eel_du``", "``r_mwr_i``", 1700, 66
+   "``eel_du``", "``r_uop_i``", 1248, 61
+   "``eel_du``", "``req_ok_e1_i``", 2336, 53
+   "``eel_du``", "``stat_w_o``", 1435, 4
+   "``eel_du``", "``wdec_i``", 1756, 60
+   "``eel_flow``", "``cmp_e1_i``", 1133, 47
+   "``eel_flow``", "``dbg_rsp_o``", 825, -26
+   "``eel_flow``", "``dstat_w_i``", 1065, 0
+   "``eel_flow``", "``en_e1_o``", 1077, -61
+   "``eel_flow``", "``evb_o``", 2351, -42
+   "``eel_flow``", "``flow_res_o``", 1745, -64
+   "``eel_flow``", "``hist_i``", 710, 51
+   "``eel_flow``", "``irq_ie_o``", 2273, -38
+   "``eel_flow``", "``irq_park_i``", 467, 85
+   "``eel_flow``", "``loop_upd_o``", 1396, -44
+   "``eel_flow``", "``misalign_e1_i``", 2084, 68
+   "``eel_flow``", "``opnd_i``", 229, 49
+   "``eel_flow``", "``pc_o``", 2166, -34
+   "``eel_flow``", "``pc_wr_data_i``", 1084, 39
+   "``eel_flow``", "``pc_wr_tid_i``", 601, 37
+   "``eel_flow``", "``pc_wr_valid_i``", 588, -1
+   "``eel_flow``", "``pipe_i``", 314, 86
+   "``eel_flow``", "``preds_i``", 306, -20
+   "``eel_flow``", "``r_pkt_i``", 1273, 64
+   "``eel_flow``", "``redirect_o``", 2114, -24
+   "``eel_flow``", "``req_ok_e1_o``", 164, -53
+   "``eel_flow``", "``run_ctl_i``", 162, 38
+   "``eel_flow``", "``run_o``", 2238, -29
+   "``eel_flow``", "``sched_cfg_i``", 179, 13
    "``eel_flow``", "``sched_wr_data_o``", 998, -35
    "``eel_flow``", "``sched_wr_valid_o``", 1352, -37
-   "``eel_flow``", "``st_w_i``", 2147, 56
-   "``eel_flow``", "``usr_i``", 768, -20
-   "``eel_flow``", "``vec_issue_i``", 2074, 71
-   "``eel_flow``", "``wdec_o``", 1233, -50
-   "``eel_ctl``", "``dbg_req_o``", 2376, -30
-   "``eel_ctl``", "``dbg_rsp_i``", 1625, 26
-   "``eel_ctl``", "``irq_req_o``", 2400, 1
-   "``eel_ctl``", "``pc_i``", 383, 37
-   "``eel_ctl``", "``pc_wr_data_o``", 1351, -35
-   "``eel_ctl``", "``pc_wr_tid_o``", 1963, -36
-   "``eel_ctl``", "``pc_wr_valid_o``", 1995, 37
-   "``eel_ctl``", "``perf_empty_i``", 1556, 48
-   "``eel_ctl``", "``perf_issue_i``", 1361, 102
-   "``eel_ctl``", "``perf_issue_tid_i``", 1079, 71
-   "``eel_ctl``", "``perf_macs_commit_i``", 1387, 89
-   "``eel_ctl``", "``perf_macs_i``", 528, 21
-   "``eel_ctl``", "``perf_park_i``", 1446, 91
-   "``eel_ctl``", "``run_ctl_o``", 2403, -38
-   "``eel_ctl``", "``sched_cfg_o``", 2390, -25
+   "``eel_flow``", "``usr_i``", 702, -30
+   "``eel_flow``", "``vec_issue_i``", 2066, 63
+   "``eel_flow``", "``wdec_o``", 744, -60
+   "``eel_flow``", "``wdec_q_o``", 2290, -26
+   "``eel_ctl``", "``dbg_req_o``", 2226, -24
+   "``eel_ctl``", "``dbg_rsp_i``", 1675, 26
+   "``eel_ctl``", "``irq_req_o``", 2324, -17
+   "``eel_ctl``", "``pc_i``", 334, 34
+   "``eel_ctl``", "``pc_wr_data_o``", 1416, -39
+   "``eel_ctl``", "``pc_wr_tid_o``", 1899, -37
+   "``eel_ctl``", "``pc_wr_valid_o``", 1912, 1
+   "``eel_ctl``", "``perf_empty_i``", 2480, 122
+   "``eel_ctl``", "``perf_issue_i``", 1928, 98
+   "``eel_ctl``", "``perf_issue_tid_i``", 1741, 97
+   "``eel_ctl``", "``perf_macs_commit_i``", 412, 44
+   "``eel_ctl``", "``perf_macs_i``", 1667, 45
+   "``eel_ctl``", "``perf_park_i``", 344, 48
+   "``eel_ctl``", "``run_ctl_o``", 2338, -38
+   "``eel_ctl``", "``sched_cfg_o``", 2321, -13
    "``eel_ctl``", "``sched_wr_data_i``", 1502, 35
    "``eel_ctl``", "``sched_wr_valid_i``", 1148, 37
-   "``eel_ctl``", "``state_i``", 142, 57
+   "``eel_ctl``", "``state_i``", 267, 56
 
 Report
 ~~~~~~
@@ -303,10 +300,30 @@ Negative slack of the other paths is printed and does not fail the run.
 Results
 ~~~~~~~
 
-The figures below are from ``syn/synth.sh build/synth --timing-only`` on the
-netlist of ``make synth`` of the core before the restructure (the design of
-the second synthesis attempt, with the trace built in). The restructured core
-has not been synthesized yet.
+The closing run is ``make synth`` on the restructured core, with the trace off.
+No latch and no combinational loop is found, no path runs from an input port
+to an output port, and every endpoint meets the 2.5 ns clock at the slow
+corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Worst setup slack
+     - +72.6 ps
+   * - Failing endpoints
+     - 0 of 23391
+   * - Input-to-output paths
+     - 0
+
+Four units are over their cell budgets. ``eel_fetch`` holds four thread
+front ends of about 12000 cells each, with six 128-bit lines, the loop start
+lines and 32-bit loop arithmetic per thread, and about 25000 cells of packet
+queues (nine pre-decoded packets of 478 bits). ``eel_flow`` holds about 3000
+flops, of which the running and the committed loop registers take 1024 and
+the PC, ELR, SSR and CAUSE of the four threads 512. ``eel_ctl`` and X1 of
+``eel_xu`` are within 5% of theirs.
 
 .. list-table::
    :header-rows: 1
@@ -315,54 +332,39 @@ has not been synthesized yet.
      - Cells
      - Budget
    * - ``eel_fetch``
-     - 97616
+     - 81783
      - 30000
    * - ``eel_sched``
-     - 7877
+     - 8736
      - 10000
    * - ``eel_regfile``
-     - 131969
+     - 97571
      - 110000
    * - ``eel_xu`` X0
-     - 27914
+     - 27776
      - 28000
    * - ``eel_xu`` X1
-     - 27502
+     - 28082
      - 28000
    * - ``eel_du`` D0
-     - 8329
+     - 8058
      - 9000
    * - ``eel_du`` D1
-     - 8244
+     - 8084
      - 9000
    * - ``eel_flow``
-     - 50372
+     - 21197
      - 15000
    * - ``eel_ctl``
-     - 8215
+     - 8417
      - 8000
    * - Total
-     - 368040
+     - 289706
      - 240000
 
-No latch and no combinational loop is found. The run fails on the
-input-to-output paths.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Result
-     - Value
-   * - Worst negative slack
-     - -3464.9 ps
-   * - Worst negative slack without the input-to-output limit
-     - -964.9 ps
-   * - Total negative slack without the limit
-     - -1299104 ps
-   * - Failing endpoints
-     - 5622 of 32987
-   * - Input-to-output paths
-     - 36
+The table gives the worst setup path of every stage in the units that set
+it, with the S and R stages in full. The stage is the one in which the logic
+runs, found from the name of the end register.
 
 .. list-table::
    :header-rows: 1
@@ -370,75 +372,107 @@ input-to-output paths.
    * - Stage
      - Unit
      - Slack (ps)
-     - Failing
      - End register
    * - S
      - ``eel_sched``
-     - 897.4
-     - 0
-     - ``r_pkt_o`` (from ``sched_cfg_o`` of ``eel_ctl``)
+     - 587.5
+     - ``r_pkt_o`` (from ``sched_cfg_o`` of ``eel_ctl`` through the thread select)
    * - R
      - ``eel_regfile``
-     - 832.9
-     - 0
-     - ``opnd_o`` (load data from port 1)
+     - 641.6
+     - ``opnd_o`` (load data from a port)
    * - R
      - ``eel_flow``
-     - 1380.7
-     - 0
-     - ``e1_offset_match_q``
+     - 1265.2
+     - ``e1_pkt_q`` (from ``r_pkt_o`` through the R decoder)
+   * - R
+     - ``eel_xu`` X1
+     - 1857.0
+     - ``e1_q`` (from ``r_pkt_o`` through the R decoder)
    * - E1
      - ``eel_flow``
-     - -409.9
-     - 659
-     - ``redirect_o``
-   * - E2
+     - 780.1
+     - ``owed_pc_q``
+   * - E1
      - ``eel_xu`` X0
-     - 1199.6
-     - 0
+     - 880.3
+     - ``e2_q``
+   * - E1
+     - ``eel_du`` D1
+     - 1137.2
+     - ``lane_e2_o``
+   * - E2
+     - ``eel_xu`` X1
+     - 1174.3
      - ``e3_q``
    * - E3
      - ``eel_sched``
-     - 1381.3
-     - 0
-     - ``wake_w_q``
+     - 1381.0
+     - ``wake_w_q`` (from ``dmem_wake_i``)
    * - W
      - ``eel_du`` D1
-     - 673.5
-     - 0
-     - ``kept_q``
+     - 786.1
+     - ``kept_q`` (response code)
+   * - W
+     - ``eel_regfile``
+     - 791.8
+     - ``value_q`` (commit enable)
+   * - Other
+     - ``eel_flow``
+     - 317.3
+     - ``fast_q`` (from ``sched_cfg_o``)
    * - Other
      - ``eel_fetch``
-     - -417.1
-     - 4927
-     - ``flight2_q``
-
-The E1 paths through the ``.new`` resolution and the redirect of ``eel_flow``
-fail by up to 410 ps, and the in-flight tracking of ``eel_fetch``
-(``flight2_q``) fails by 417 ps because the W decision reaches it in the same
-cycle.
+     - 519.8
+     - ``next_low_q``
+   * - Output
+     - ``eel_fetch``
+     - 72.6
+     - ``imem_req_o`` (from the line window pointer ``hd_q``)
 
 .. list-table::
    :header-rows: 1
 
    * - Port-to-flop path
-     - Arrival (ps)
      - Slack (ps)
    * - Load data to the E1 operands
-     - 1656
-     - 832.9
+     - 641.6
    * - Retry code to the commit enables
-     - 1659
-     - 803.1
+     - 810.2
    * - Response code to the DU replay entries
-     - 1807
-     - 673.5
+     - 786.1
 
-The input-to-output paths are the response code of data port 0 reaching all
-35 bits of ``imem_req_o`` through the W decision, and ``s_axi_wvalid_i``
-reaching ``s_axi_arready_o`` in ``eel_ctl``, where ``arready`` is held low in
-the cycle a write completes. The second path is outside the restructure and
-must be removed in ``eel_ctl``.
+History
+~~~~~~~
+
+The clock was closed in two attempts on the restructured core. Before the
+restructure, the second of two attempts on the original structure left the
+figures of the first row. The first attempt on the restructured core failed on
+the pop of the thread select, which restarted a thread behind its
+interrupt handler packet in the same cycle and so reached the line window and
+in-flight tracking of ``eel_fetch``, and on the issue events reaching the
+counters of ``eel_ctl``. The restart now follows one cycle after the pop, and
+the issue events are registered before the counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Worst setup slack (ps)
+     - Failing endpoints
+     - Cells
+   * - Original structure, second attempt
+     - -964.9
+     - 5622 of 32987
+     - 368040
+   * - Restructured core, first attempt
+     - -463.1
+     - 4251 of 23353
+     - 292833
+   * - Restructured core, second attempt
+     - +72.6
+     - 0 of 23391
+     - 289706
 
 Layout
 ------
