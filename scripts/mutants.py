@@ -579,7 +579,16 @@ def run_row(row, folder, env, timeout):
     if line is None:
         return "line gone", 0.0, "-"
     result, seconds = run_test(row["test"], work, env, timeout)
+    drop_objects(work)
     return result, seconds, line
+
+
+# Thirty verilated builds with their precompiled headers take several GB, so a
+# row's compiler outputs are removed once its verdict is in. Logs are kept.
+def drop_objects(work):
+    for path in work.rglob("*"):
+        if path.is_file() and path.suffix in (".gch", ".o", ".a", ".cpp", ".h", ".d"):
+            path.unlink()
 
 
 def same_tree(first, second):

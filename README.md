@@ -135,32 +135,43 @@ Kernel outputs are also checked against NumPy fixed-point models
 | Dynamic-mode speedup, one thread running dependent ALU32 packets | at least 1.8 | 2.00 | `make measure` (`m_dyn_chain`) |
 | Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
 | Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles in both modes (36 interrupts) | `make measure` (`i_irq_latency`) |
-| Clock on ASAP7 at the slow corner | 2.5 ns | not met: worst negative slack -988 ps, 371k cells against a budget of 105k | `make synth` |
+| Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +72.6 ps, no failing endpoint, no input-to-output path | `make synth` |
+| Cells at full size with the trace off | about 240k, per unit as in `doc/synthesis.rst` | 289.7k; over budget: `eel_fetch` 81.8k (30k), `eel_flow` 21.2k (15k), `eel_ctl` 8.4k (8k), `eel_xu` X1 28.1k (28k) | `make synth` |
 
-The figures of `make formal`, `make coverage` and `make mutants` are in
-`doc/formal.rst`, `doc/coverage.rst` and `doc/mutants.rst`.
+| Check | Result | Measured by |
+|---|---|---|
+| Proofs of the reservation bound, the scoreboard and commit atomicity (two threads, eight registers), each failing on its planted fault | 4 of 4 pass | `make formal` (`doc/formal.rst`) |
+| Line and branch coverage over the unit and top-level tests, with exclusions | lines 100.0%, branches 99.9%, all 38 test-plan and 12 design cover points hit | `make coverage` (`doc/coverage.rst`) |
+| Mutation table of 30 deliberate test bugs | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` (`doc/mutants.rst`) |
+| Murphi models of the memory protocol and the replay pipeline with the registered W decision | 25 of 25 runs give their expected result | `make model` (`doc/models.rst`) |
 
 ## Known issues
 
-- Timing is not met at 400 MHz (`make synth`, `doc/synthesis.rst`). After two
-  attempts the worst negative slack is -988 ps. The retry code of a data
-  response reaches the fetch request port and the fetch unit's in-flight
-  tracking in the same cycle, and the `.new` condition and redirect logic of
-  `eel_flow` in E1 still misses by 295 ps.
-- The core is 3.5 times its cell budget (371k cells against 105k, `make
-  synth`). The 28 register-file read ports, the four fetch threads, and the
-  trace records that `eel_flow` holds for memops are the largest parts.
-- `make pnr` and the gate-level check of the synthesized netlist in Icarus are
-  not built yet.
-- The design's own cover point `IrqCancel` of `eel_flow_commit` (an interrupt
-  entry whose thread cleared IE before it reached W) is reached only by the
-  flow unit testbench. No program of the core suite clears IE while an
-  interrupt is on its way. The conditions a directed program must meet are
-  given in the interrupts section of `doc/microarchitecture.rst`.
-- Decode fairness between threads is not measured by any test (mutation row
-  27 is waived for that reason).
+- Four units are over their cell budgets at full size (`make synth`,
+  `doc/synthesis.rst`). `eel_fetch` has 81.8k cells against 30k: its four
+  thread front ends take about 12k each (six 128-bit lines, the loop start
+  lines and 32-bit loop arithmetic per thread) and its nine queued
+  pre-decoded packets about 25k. Reaching the budget needs line storage shared
+  by the threads. `eel_flow` has 21.2k against 15k, mostly about 3000 flops of
+  which the running and committed loop registers take 1024. `eel_ctl` (8.4k
+  against 8k) and `eel_xu` X1 (28.1k against 28k) are within 5%.
+- `make pnr` has laid out only `eel_du` and `eel_ctl` so far. The other five
+  units have not been run, so layout sign-off is open.
+- The fetch and decode fairness bound is stated in grants and checked by
+  assertions in `eel_fetch` in every simulation. The top-level measurement
+  (`m_fetch_fair`) reports the longest waits in cycles without a bound,
+  because the specification gives none in cycles.
+- A waiting thread woken by an interrupt line that drops again before its
+  entry is sent continues after the wait without taking the interrupt. The
+  ISS replay does not model this, so `i_irq_cancel` holds its lines for 20
+  cycles.
 - Programs that take interrupts are compared with the ISS run that replays the
   RTL's interrupt positions, not between modes, because the positions depend
   on timing.
+- One branch is never taken: a loop start line answered ERROR in
+  `eel_fetch_thread`, because the instruction memory model answers ERROR by
+  address only. Three coverage exclusions cover tie-offs that only a
+  two-thread build of `eel_flow` reaches, which no testbench builds
+  (`doc/coverage.rst`).
 - The protocol and replay models leave out parts of the design, which
   `doc/models.rst` lists.
