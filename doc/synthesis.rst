@@ -527,76 +527,68 @@ The flow warns (STA-1111) that the XOR, XNOR and half-adder arcs of the fast
 library do not match those of the slow library. The warning comes from the
 platform's libraries and is left as it is.
 
-Only ``eel_du`` has been laid out so far, from the sources of the core before
-the restructure. The other units have not been run. The first run, with
-budgets that still scaled the fixed input delay of the data response, took 31
-minutes and 2.9 GB at most (in detailed routing) and failed on that budget:
+Two units of the restructured core have been laid out with ``make pnr``,
+with the budgets derived from its closing synthesis. Both complete every stage
+with every net routed and no router DRC violation, and both fail on slack.
+The other five units have not been run.
 
 .. list-table::
    :header-rows: 1
 
-   * - Corner
-     - Instances
+   * - Unit
+     - Corner
+     - Cells
+     - Area (um2)
      - Setup slack (ps)
      - Failing
      - Hold slack (ps)
      - Failing
-     - DRC
-   * - WC
-     - 10341
-     - -328.9
+   * - ``eel_du`` (``make pnr PNR_UNITS=eel_du``)
+     - WC
+     - 10136
+     - 1132.0
+     - -5.1
      - 2
-     - 19.7
+     - 16.8
      - 0
+   * - ``eel_du``
+     - BC
+     - 10136
+     - 1132.0
+     - 32.2
      - 0
-   * - BC
-     - 10341
-     - -291.0
-     - 2
-     - -4.4
-     - 6
+     - -4.7
+     - 4
+   * - ``eel_ctl`` (``make pnr PNR_UNITS=eel_ctl``)
+     - WC
+     - 10543
+     - 1178.4
+     - -122.1
+     - 80
+     - 18.3
      - 0
-
-The failing setup path runs from ``dmem_rsp_i`` (1000 ps) to ``stat_w_o``,
-whose output delay of 1758 ps left the unit a negative budget. The failing
-hold path runs from ``preds_i`` to ``cmp_e1_o`` through the unit at the fast
-corner. The instance count includes tap, tie, buffer and hold cells, and the
-area is 1167.8 square microns.
-
-The second run, ``make pnr PNR_UNITS=eel_du`` with the budgets listed above,
-completed every stage without a router DRC violation or an unrouted net, and
-fails on slack:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Corner
-     - Instances
-     - Setup slack (ps)
-     - Failing
-     - Hold slack (ps)
-     - Failing
-     - DRC
-   * - WC
-     - 10407
-     - -53.6
-     - 2
-     - 18.7
+   * - ``eel_ctl``
+     - BC
+     - 10543
+     - 1178.4
+     - 18.9
      - 0
-     - 0
-   * - BC
-     - 10407
-     - -16.0
-     - 2
-     - -4.5
-     - 3
+     - 7.7
      - 0
 
-The setup misses are again from ``dmem_rsp_i`` to ``stat_w_o``. That budget
-leaves the unit 17 ps, its share of the 965 ps by which the response code of
-the old core misses ``imem_req_o`` in the same cycle, so it is expected to open
-up once the budgets are derived from the restructured core. The area is 1173.5
-square microns.
+The setup misses of ``eel_ctl`` run from its ``run_ctl_o`` flops straight to
+the port. The split gives the driving side a share in proportion to its
+logic, and a flop output has almost none, so the port keeps an output delay of
+2403 ps and the unit 97 ps for the clock-to-output delay and the buffering of
+a net with a high fanout. A minimum share for the driving side of a
+flop-driven port is needed in ``syn/budget.py``. The hold misses of
+``eel_du`` are on the path through the unit from ``preds_i`` to
+``cmp_e1_o`` at the fast corner.
+
+Before the restructure, ``eel_du`` was laid out twice from the old sources.
+Both runs routed without a DRC violation, and both failed on the budget of
+``stat_w_o``, which carried the old core's input-to-output miss (-328.9 ps and
+then -53.6 ps of setup slack at WC, -4.4 ps and -4.5 ps of hold slack at BC).
 
 Gate-level check
 ----------------
@@ -650,10 +642,12 @@ the TCM and the L2.
    * - Memory words
      - The image with the stores of the simulator log applied
 
-The check was run on the netlist of the core before the restructure (368040
-cells, trace built in), with ``dv/gate/run.py --netlist`` (the command of
-``make gatesim``) in mode 0 and with ``--mode 1``. Icarus takes about 1 minute
-to compile it and 7 minutes to simulate the case, with 1.7 GB of memory.
+The check was run on the netlist of the closing synthesis of the
+restructured core (289706 cells, trace off), with ``make gatesim`` (mode 0)
+and ``dv/gate/run.py --netlist ... --mode 1``. Icarus takes about 1 minute to
+compile it and 7 minutes to simulate the case, with 1.7 GB of memory. The
+netlist of the core before the restructure passed the same case in both modes
+(756 and 716 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -664,11 +658,11 @@ to compile it and 7 minutes to simulate the case, with 1.7 GB of memory.
      - Result
    * - ``four_threads``
      - 0
-     - 756
+     - 764
      - Pass. Every control output is known from the first cycle after reset,
-       the four threads wait by cycle 257, and the 4 PCs, 37 registers and
-       24 memory words match the simulator.
+       the four threads wait by cycle 256, and the PCs, the registers the
+       threads write and the memory words match the simulator.
    * - ``four_threads``
      - 1
-     - 716
-     - Pass, as in mode 0. The four threads wait by cycle 217.
+     - 732
+     - Pass, as in mode 0. The four threads wait by cycle 226.

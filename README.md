@@ -136,6 +136,8 @@ Kernel outputs are also checked against NumPy fixed-point models
 | Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
 | Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles in both modes (36 interrupts) | `make measure` (`i_irq_latency`) |
 | Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +72.6 ps, no failing endpoint, no input-to-output path | `make synth` |
+| Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | `eel_du` and `eel_ctl` routed with no DRC violation but missing on slack, the other five not run | `make pnr` |
+| Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` passes in both modes, every control output known after reset | `make gatesim` |
 | Cells at full size with the trace off | about 240k, per unit as in `doc/synthesis.rst` | 289.7k; over budget: `eel_fetch` 81.8k (30k), `eel_flow` 21.2k (15k), `eel_ctl` 8.4k (8k), `eel_xu` X1 28.1k (28k) | `make synth` |
 
 | Check | Result | Measured by |
@@ -155,8 +157,12 @@ Kernel outputs are also checked against NumPy fixed-point models
   by the threads. `eel_flow` has 21.2k against 15k, mostly about 3000 flops of
   which the running and committed loop registers take 1024. `eel_ctl` (8.4k
   against 8k) and `eel_xu` X1 (28.1k against 28k) are within 5%.
-- `make pnr` has laid out only `eel_du` and `eel_ctl` so far. The other five
-  units have not been run, so layout sign-off is open.
+- Layout sign-off is open (`make pnr`, `doc/synthesis.rst`). Of the seven
+  units only `eel_du` and `eel_ctl` have been laid out. Both route every net
+  with no DRC violation and both miss on slack: `eel_du` by 5.1 ps of setup at
+  WC and 4.7 ps of hold at BC, `eel_ctl` by 122.1 ps of setup at WC on
+  flop-to-port paths whose unit budget leaves it 97 ps. The other five units
+  have not been run. Release 1.0 waits for layout.
 - The fetch and decode fairness bound is stated in grants and checked by
   assertions in `eel_fetch` in every simulation. The top-level measurement
   (`m_fetch_fair`) reports the longest waits in cycles without a bound,
