@@ -84,29 +84,29 @@ the plain core and memory unit testbenches and the unit testbenches once, and
 `make coverage` and the baselines of `make mutants` reuse them. Coverage
 builds only its instrumented testbenches. The verilated C++ is compiled
 through ccache, with the cache in the build folder, so a mutant's build
-recompiles little more than the files that its change touches. The four
-proofs run in parallel.
+recompiles little more than the files that its change touches, and its
+compiler outputs are removed once its verdict is in, so the thirty mutants do
+not hold thirty builds on disk. The four proofs run in parallel.
 
-| Target | 2 cores | CPU time | 8 cores (estimate) |
-|---|---|---|---|
-| `lint` | 7 s | 7 s | 7 s |
-| `test` | 392 s | 678 s | 300 s |
-| `elab` | 10 s | 10 s | 10 s |
-| `formal` | 101 s | 131 s | 95 s |
-| `coverage` | 696 s | 1155 s | 300 s |
-| `mutants` | 371 s | 719 s | 120 s |
-| `.ci/run` | 1578 s | 2701 s | 830 s |
+| Target | 2 cores | 8 cores |
+|---|---|---|
+| `lint` | 15 s | 15 s |
+| `test` | 437 s | 337 s |
+| `elab` | 7 s | 8 s |
+| `formal` | 51 s | 44 s |
+| `coverage` | 604 s | 396 s |
+| `mutants` | 454 s | 153 s |
+| total | 1568 s | 953 s |
 
-The two-core figures come from one run of `taskset -c 2,3 bash .ci/run` with
-an empty HOME on the eight-core development machine. Pinned to two cores, every
-runner used two jobs. Other builds loaded the machine at the same time, so the
-figures are pessimistic. The CPU time is the user and system time of a target
-and all its children. The eight-core figure is estimated from the same run as
-the longest chain of steps that cannot overlap, or the CPU time divided by
-eight where that is larger. It was not measured, because the machine was
-shared. The longest chain of `make test` and `make coverage` is the register
-file unit testbench, whose two configurations each build and then run 100,000
-cycles one after the other.
+Each figure is the wall time of one target, run in the order of the test
+command from a fresh clone in one build folder with an empty HOME, once pinned
+to two cores with `taskset -c 0,1` and once on all eight cores of the
+development machine. The tools were already installed, so the install step of
+`.ci/run` is not included. Two layout runs and a gate-level simulation shared
+the machine during both runs, so the figures are pessimistic. The longest
+chain of `make test` and `make coverage` is the register file unit testbench,
+whose two configurations each build and then run 100,000 cycles one after the
+other.
 
 ## Features
 
