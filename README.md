@@ -162,7 +162,7 @@ Kernel outputs are also checked against NumPy fixed-point models
   with no DRC violation and both miss on slack: `eel_du` by 5.1 ps of setup at
   WC and 4.7 ps of hold at BC, `eel_ctl` by 122.1 ps of setup at WC on
   flop-to-port paths whose unit budget leaves it 97 ps. The other five units
-  have not been run. Release 1.0 waits for layout.
+  have not been run.
 - The fetch and decode fairness bound is stated in grants and checked by
   assertions in `eel_fetch` in every simulation. The top-level measurement
   (`m_fetch_fair`) reports the longest waits in cycles without a bound,
