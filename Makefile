@@ -90,12 +90,13 @@ synth-unit:
 # layout unit by unit, run outside CI, for example make pnr PNR_UNITS=eel_du
 .PHONY: pnr
 PNR_UNITS ?= eel_ctl eel_du eel_sched eel_flow eel_xu eel_fetch eel_regfile
+PNR_CORES ?= 2
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	mkdir -p $(BUILD)/pnr
 	for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
-	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=2 \
+	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(PNR_CORES) \
 	    WORK_HOME=$(abspath $(BUILD))/pnr EEL_TOP=$$unit EEL_LAYOUT=1 finish \
 	    >$(BUILD)/pnr/$$unit.log 2>&1 || echo "pnr: the flow stopped on $$unit"; \
 	done

@@ -107,6 +107,11 @@ path starts at a core input, its input delay ``e`` (1000 ps) is fixed, and
 delay on either side, so the input delay is
 ``e + (2500 - e) (a - e) / (2500 - s - e)`` and the output delay is the rest,
 and both units see the slack of the full core in proportion to their delay.
+The input delay is then held between ``e + 300`` and ``2200``, so that each
+side keeps at least 300 ps. The synthesized netlist has no wires, port
+buffers or clock tree, and without this floor a flop that drives a unit port,
+or a port that feeds a flop, would be left well under 100 ps, less than its
+own clock-to-output delay and port buffer need after placement.
 For hold, the input delay is the minimum arrival less half the hold slack and
 the output delay is its negative, so each side keeps half of the hold slack.
 

@@ -9,6 +9,11 @@ PERIOD = 2500.0
 CORE_INPUT = (1000.0, 0.0)
 CORE_OUTPUT = (1000.0, 0.0)
 
+# Each side of a unit boundary keeps at least this much of the period. The
+# netlist of make synth has no wire, port buffer or clock tree, so a flop that
+# drives a port or a port that feeds a flop would otherwise get almost nothing.
+FLOOR = 300.0
+
 # the instance whose timing sets each unit's budgets
 INSTANCES = [
     ("eel_fetch", "u_fetch"),
@@ -46,12 +51,13 @@ def bit_budget(direction, kind, timing):
 
     # Split the setup time of the worst path through the net in proportion to
     # the unit delay on either side, so that both units see the full-core
-    # slack. The input delay of a path that starts at a core input is fixed
-    # and stays out of the split.
+    # slack, and keep the floor on either side. The input delay of a path that
+    # starts at a core input is fixed and stays out of the split.
     usable = PERIOD - external
     spent = PERIOD - slack_max - external
     share = min(max((arrival_max - external) / spent, 0.0), 1.0) if spent > 0 else 1.0
     arrival = external + usable * share
+    arrival = min(max(arrival, external + FLOOR), PERIOD - FLOOR)
     late = arrival if direction == "input" else PERIOD - arrival
 
     # Half of the hold slack goes to either side.

@@ -47,6 +47,11 @@ EEL_LAYOUT_PARAMS_eel_ctl = NUM_THREADS 4
 ifeq ($(EEL_LAYOUT),1)
 export EEL_LAYOUT
 EEL_PARAMS := $(EEL_LAYOUT_PARAMS_$(EEL_TOP))
+
+# Timing repair aims 20 ps past zero, because detailed routing and the
+# extracted parasitics take some slack back after the last repair.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # floorplan and placement

@@ -14,8 +14,8 @@ set core_output_min 0
 # begin budgets
 set budgets {
   eel_fetch {
-    evb_i {149 42}
-    fetch_en_i {296 59}
+    evb_i {300 42}
+    fetch_en_i {300 59}
     head_pkt_o {1436 -32}
     head_valid_o {1341 10}
     imem_req_o {1000 0}
@@ -23,50 +23,50 @@ set budgets {
     loop_upd_i {1104 44}
     pop_tid_i {1984 84}
     pop_valid_i {1977 84}
-    r_pkt_i {222 53}
+    r_pkt_i {300 53}
     r_pkt_o {1227 -64}
     redirect_i {386 24}
     rst_ni {1000 0}
-    run_i {262 29}
-    sched_cfg_i {179 13}
+    run_i {300 29}
+    sched_cfg_i {300 13}
     vec_ready_o {1741 -69}
     vec_sel_i {830 34}
   }
   eel_sched {
     abandon_o {321 -81}
-    dbg_i {274 24}
-    fetch_en_o {2204 -59}
+    dbg_i {300 24}
+    fetch_en_o {2200 -59}
     head_pkt_i {1064 32}
     head_valid_i {1159 -10}
-    irq_ie_i {227 38}
+    irq_ie_i {300 38}
     irq_park_o {2033 -85}
-    irq_req_i {176 17}
-    perf_empty_o {20 -122}
+    irq_req_i {300 17}
+    perf_empty_o {300 -122}
     perf_issue_o {572 -98}
     perf_issue_tid_o {759 -97}
     pipe_o {2186 -86}
     pop_tid_o {516 -84}
     pop_valid_o {523 -84}
-    r_pkt_o {2278 -53}
+    r_pkt_o {2200 -53}
     redirect_i {386 24}
     rst_ni {1000 0}
-    run_ctl_i {162 38}
-    sched_cfg_i {179 13}
-    state_o {2233 -56}
+    run_ctl_i {300 38}
+    sched_cfg_i {300 13}
+    state_o {2200 -56}
     vec_issue_o {434 -63}
     vec_ready_i {759 69}
     vec_sel_o {1670 -34}
     wake_i {1000 0}
-    wdec_i {210 26}
+    wdec_i {300 26}
   }
   eel_regfile {
     base_e2_i {1299 70}
-    cs_o {2246 48}
+    cs_o {2200 48}
     flow_res_i {755 64}
     hist_o {1790 -51}
     lane_e2_i {1041 29}
     ld_w_i {1579 -47}
-    opnd_o {2271 -49}
+    opnd_o {2200 -49}
     pipe_i {314 86}
     pred_e2_i {1282 14}
     preds_o {2194 20}
@@ -83,7 +83,7 @@ set budgets {
     hist_i {710 51}
     lane_e2_o {1386 -29}
     macs_o {833 -45}
-    opnd_i {218 49}
+    opnd_i {300 49}
     pipe_i {314 86}
     pred_e2_o {1218 -14}
     preds_i {306 -20}
@@ -95,38 +95,38 @@ set budgets {
     abandon_i {2179 81}
     base_e2_o {1201 -70}
     cmp_e1_o {1363 -127}
-    cs_i {254 -48}
+    cs_i {300 -48}
     dmem_req_o {1000 0}
     dmem_rsp_i {1000 0}
     en_e1_i {1468 62}
     lane_e2_o {1376 -29}
     ld_w_o {921 47}
     misalign_e1_o {416 -68}
-    opnd_i {186 35}
+    opnd_i {300 35}
     pipe_i {314 86}
     pred_e2_o {1191 -14}
     preds_i {306 -20}
     r_mwr_i {1700 66}
     r_uop_i {1248 61}
-    req_ok_e1_i {2336 53}
+    req_ok_e1_i {2200 53}
     rst_ni {1000 0}
     st_w_o {1000 0}
-    stat_w_o {1435 4}
+    stat_w_o {1200 4}
     wdec_i {1756 60}
   }
   eel_flow {
     cmp_e1_i {1133 47}
     dbg_rsp_o {825 -26}
-    dstat_w_i {1065 0}
+    dstat_w_i {1300 0}
     en_e1_o {1077 -61}
-    evb_o {2351 -42}
+    evb_o {2200 -42}
     flow_res_o {1745 -64}
     hist_i {710 51}
-    irq_ie_o {2273 -38}
+    irq_ie_o {2200 -38}
     irq_park_i {467 85}
     loop_upd_o {1396 -44}
     misalign_e1_i {2084 68}
-    opnd_i {229 49}
+    opnd_i {300 49}
     pc_o {2166 -34}
     pc_wr_data_i {1084 39}
     pc_wr_tid_i {601 37}
@@ -135,12 +135,12 @@ set budgets {
     preds_i {306 -20}
     r_pkt_i {1273 64}
     redirect_o {2114 -24}
-    req_ok_e1_o {164 -53}
+    req_ok_e1_o {300 -53}
     rf_trace_i {1000 0}
     rst_ni {1000 0}
-    run_ctl_i {162 38}
-    run_o {2238 -29}
-    sched_cfg_i {179 13}
+    run_ctl_i {300 38}
+    run_o {2200 -29}
+    sched_cfg_i {300 13}
     sched_wr_data_o {998 -35}
     sched_wr_valid_o {1352 -37}
     st_w_i {1000 0}
@@ -148,25 +148,25 @@ set budgets {
     usr_i {702 -30}
     vec_issue_i {2066 63}
     wdec_o {744 -60}
-    wdec_q_o {2290 -26}
+    wdec_q_o {2200 -26}
   }
   eel_ctl {
-    dbg_req_o {2226 -24}
+    dbg_req_o {2200 -24}
     dbg_rsp_i {1675 26}
     irq_i {1000 0}
-    irq_req_o {2324 -17}
+    irq_req_o {2200 -17}
     pc_i {334 34}
     pc_wr_data_o {1416 -39}
     pc_wr_tid_o {1899 -37}
     pc_wr_valid_o {1912 1}
-    perf_empty_i {2480 122}
+    perf_empty_i {2200 122}
     perf_issue_i {1928 98}
     perf_issue_tid_i {1741 97}
     perf_macs_commit_i {412 44}
     perf_macs_i {1667 45}
     perf_park_i {344 48}
     rst_ni {1000 0}
-    run_ctl_o {2338 -38}
+    run_ctl_o {2200 -38}
     s_axi_araddr_i {1000 0}
     s_axi_arready_o {1000 0}
     s_axi_arvalid_i {1000 0}
@@ -184,10 +184,10 @@ set budgets {
     s_axi_wready_o {1000 0}
     s_axi_wstrb_i {1000 0}
     s_axi_wvalid_i {1000 0}
-    sched_cfg_o {2321 -13}
+    sched_cfg_o {2200 -13}
     sched_wr_data_i {1502 35}
     sched_wr_valid_i {1148 37}
-    state_i {267 56}
+    state_i {300 56}
   }
 }
 # end budgets

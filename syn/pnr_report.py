@@ -51,6 +51,11 @@ foreach corner $::env(CORNERS) {
     foreach path $paths {
       set slack [get_property $path slack]
       if {$slack < 0} {
+        if {$failing < 5} {
+          puts [format "path %s %s %.1f %s %s" $corner $delay $slack \
+            [get_full_name [get_property $path startpoint]] \
+            [get_full_name [get_property $path endpoint]]]
+        }
         incr failing
         set total [expr {$total + $slack}]
       }
@@ -118,7 +123,15 @@ def corner_figures(args, unit, work, build):
     if not routed:
         raise ReportError("the routing check did not run")
     figures["routed"] = routed[-1] == "1"
+    figures["paths"] = []
     for line in result.stdout.splitlines():
+        if line.startswith("path "):
+            fields = line.split()
+            if len(fields) != 6:
+                raise ReportError(f"unparsed path line: {line}")
+            figures["paths"].append((fields[1], "setup" if fields[2] == "max" else "hold",
+                                     float(fields[3]), fields[4], fields[5]))
+            continue
         if line.startswith("corner "):
             fields = line.split()
             if len(fields) != 7 or fields[3] == "none":
@@ -178,6 +191,8 @@ def unit_report(args, unit):
             problems.append(f"setup slack {setup:.1f} ps at {corner}")
         if hold < 0:
             problems.append(f"hold slack {hold:.1f} ps at {corner}")
+    for corner, check, slack, start, end in corners["paths"]:
+        problems.append(f"{corner} {check} {slack:.1f} ps from {start} to {end}")
     worst = min(corners[(corner, "max")][0] for corner in CORNERS)
     if not math.isclose(worst, finish["report_worst_slack"], abs_tol=1.0):
         problems.append(f"corner timing {worst:.1f} ps disagrees with 6_finish.rpt "
