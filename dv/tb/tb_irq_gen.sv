@@ -38,6 +38,11 @@ module tb_irq_gen
   int unsigned entry_line  [MaxThreads][MaxEntries];
   logic        [NumIrq-1:0] entered_q;
 
+  // record of every edge driven on irq_o, for the replay of wakes
+  string       edge_path = "";
+  int          edge_fd = 0;
+  logic        [NumIrq-1:0] edge_prev_q;
+
   function automatic void parse(string value);
     string item;
     int from = 0;
@@ -107,6 +112,49 @@ module tb_irq_gen
     pulse_rise[k]  = item_start[k] + index * item_period[k] + longint'(pick(0, jitter));
     pulse_end[k]   = pulse_rise[k] + item_width[k];
   endfunction
+
+  function automatic void open_edges();
+    if (edge_fd != 0) $fclose(edge_fd);
+    edge_fd = $fopen(edge_path, "w");
+    if (edge_fd == 0) tb_error($sformatf("irq: cannot open %s", edge_path));
+  endfunction
+
+  function automatic string line_target(int unsigned line);
+    for (int k = 0; k < items; k++) begin
+      if (item_line[k] == line) return $sformatf(" T%0d", item_thread[k]);
+    end
+    return "";
+  endfunction
+
+  initial begin
+    if ($value$plusargs("irq_log=%s", edge_path)) open_edges();
+  end
+
+  final begin
+    if (edge_fd != 0) $fclose(edge_fd);
+  end
+
+  // a reset in mid-run restarts the record, as it does the commit logs
+  always @(negedge rst_ni) begin
+    if (edge_fd != 0) open_edges();
+  end
+
+  // same sampling and cycle count as the rise notes of the timed log
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_prev_q <= '0;
+    end else begin
+      for (int line = 0; line < NumIrq; line++) begin
+        if (edge_fd != 0 && irq_o[line] && !edge_prev_q[line]) begin
+          $fdisplay(edge_fd, "%0d irq L%0d%s rise", cycle_i, line, line_target(line));
+        end
+        if (edge_fd != 0 && !irq_o[line] && edge_prev_q[line]) begin
+          $fdisplay(edge_fd, "%0d irq L%0d fall", cycle_i, line);
+        end
+      end
+      edge_prev_q <= irq_o;
+    end
+  end
 
   // the pulse state is kept per item, so a reset in mid-run starts every train again
   always @(posedge clk_i or negedge rst_ni) begin
