@@ -138,11 +138,29 @@ typedef struct {
   int line;
 } irq_record_t;
 
+/* one high phase of a line in the testbench's line record */
+typedef struct {
+  int line;
+  int target;
+  long rise;
+  long fall;
+} irq_pulse_t;
+
 typedef struct {
   irq_record_t *irq[NUM_THREADS];
   size_t irq_count[NUM_THREADS];
   size_t irq_next[NUM_THREADS];
   unsigned long records[NUM_THREADS];
+  long *cycle[NUM_THREADS];
+  int untimed;
+  irq_pulse_t *pulse;
+  size_t pulse_count;
+  int have_lines;
+  int resumes[NUM_THREADS];
+  unsigned long entries;
+  unsigned long wakes_ie_clear;
+  unsigned long wakes_ie_set;
+  unsigned long resumed;
 } irq_replay_t;
 
 typedef struct {
@@ -164,6 +182,7 @@ int step_thread(machine_t *m, int tid, FILE *log);
 void take_interrupt(machine_t *m, int tid, int line, FILE *log);
 
 int irq_replay_load(irq_replay_t *replay, const char *path);
+int irq_replay_load_lines(irq_replay_t *replay, const char *path);
 int irq_replay_before(machine_t *m, irq_replay_t *replay, int tid, unsigned long done,
                       int *waiting, FILE *log);
 void irq_replay_free(irq_replay_t *replay);

@@ -4,7 +4,9 @@
 #include "eel_iss.h"
 
 static void usage(void) {
-  fprintf(stderr, "usage: eel_iss --dir OUTDIR --log FILE [--max-packets N] [--irq-log FILE]\n");
+  fprintf(stderr,
+          "usage: eel_iss --dir OUTDIR --log FILE [--max-packets N] [--irq-log FILE "
+          "[--line-log FILE] [--resume T]...]\n");
   exit(1);
 }
 
@@ -78,7 +80,8 @@ static int load_threads(machine_t *m, const char *dir) {
 }
 
 int main(int argc, char **argv) {
-  const char *dir = NULL, *log_name = NULL, *irq_name = NULL;
+  const char *dir = NULL, *log_name = NULL, *irq_name = NULL, *line_name = NULL;
+  int resumes[NUM_THREADS] = {0};
   unsigned long long max_packets = 200000;
 
   for (int i = 1; i < argc; i++) {
@@ -90,10 +93,18 @@ int main(int argc, char **argv) {
       max_packets = strtoull(argv[++i], NULL, 0);
     else if (!strcmp(argv[i], "--irq-log") && i + 1 < argc)
       irq_name = argv[++i];
-    else
+    else if (!strcmp(argv[i], "--line-log") && i + 1 < argc)
+      line_name = argv[++i];
+    else if (!strcmp(argv[i], "--resume") && i + 1 < argc) {
+      char *end;
+      long tid = strtol(argv[++i], &end, 10);
+      if (*end || tid < 0 || tid >= NUM_THREADS) usage();
+      resumes[tid]++;
+    } else
       usage();
   }
   if (!dir || !log_name) usage();
+  if (!irq_name && line_name) usage();
 
   machine_t *m = calloc(1, sizeof(*m));
   if (!m) return 1;
@@ -108,6 +119,13 @@ int main(int argc, char **argv) {
   memset(&replay, 0, sizeof(replay));
   if (irq_name) {
     if (irq_replay_load(&replay, irq_name)) return 1;
+    if (line_name && irq_replay_load_lines(&replay, line_name)) return 1;
+    if (line_name && replay.untimed) {
+      fprintf(stderr, "eel_iss: %s has records without a cycle, which --line-log needs\n",
+              irq_name);
+      return 1;
+    }
+    memcpy(replay.resumes, resumes, sizeof(resumes));
     for (int tid = 0; tid < NUM_THREADS; tid++) {
       if (replay.records[tid] && !m->thread[tid].running) {
         fprintf(stderr, "eel_iss: %s has records of thread %d, which is not started\n",
@@ -163,6 +181,10 @@ int main(int argc, char **argv) {
     }
   }
   fclose(log);
+  if (irq_name) {
+    printf("eel_iss: replay entries=%lu wakes_ie_clear=%lu wakes_ie_set=%lu resumes=%lu\n",
+           replay.entries, replay.wakes_ie_clear, replay.wakes_ie_set, replay.resumed);
+  }
   irq_replay_free(&replay);
   return status;
 }
