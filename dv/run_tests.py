@@ -459,6 +459,22 @@ def debug_problems(output, reference):
     return problems
 
 
+REPLAY_RE = re.compile(r"eel_iss: replay entries=(\d+) wakes_ie_clear=(\d+) wakes_ie_set=(\d+)")
+
+
+# the replay's count of wakes without an entry, so that a wake case cannot pass without one
+def wake_problems(expected, iss_text):
+    match = REPLAY_RE.search(iss_text)
+    if not match:
+        return ["expect_wakes: the ISS replay printed no wake count"]
+    want_clear, want_set = (int(item) for item in expected.split(":"))
+    clear, ie_set = int(match.group(2)), int(match.group(3))
+    if clear < want_clear or ie_set < want_set:
+        return [f"expect_wakes: {clear} wakes without entry with IE clear and {ie_set} with IE "
+                f"set, at least {want_clear} and {want_set} expected"]
+    return []
+
+
 @dataclass
 class CaseRun:
     case: str
@@ -514,7 +530,10 @@ def run_case(case, runs, tb_bin, iss_bin):
         label = config_run.label
         rtl_log = work / f"rtl_{tag}.log"
         timed_log = work / f"rtl_{tag}.tlog"
+        line_log = work / f"rtl_{tag}.irq"
         cmd = [str(tb_bin), f"+dir={image}", f"+log={rtl_log}", f"+tlog={timed_log}"]
+        if replay:
+            cmd.append(f"+irq_log={line_log}")
         cmd += config_run.plusargs()
         cmd.append("+iss_records=" + ",".join(str(len(iss_threads.get(tid, [])))
                                                 for tid in range(4)))
@@ -529,10 +548,16 @@ def run_case(case, runs, tb_bin, iss_bin):
         problems = []
         if replay:
             replay_log = work / f"iss_{tag}.log"
-            code, iss_text = run([str(iss_bin), "--dir", str(image), "--log", str(replay_log),
-                                  "--irq-log", str(rtl_log)], log=work / f"iss_{tag}.out")
+            # the timed log gives the cycles that the line record is matched against
+            replay_cmd = [str(iss_bin), "--dir", str(image), "--log", str(replay_log),
+                          "--irq-log", str(timed_log), "--line-log", str(line_log)]
+            if "debug" in config:
+                replay_cmd += ["--resume", config["debug"]]
+            code, iss_text = run(replay_cmd, log=work / f"iss_{tag}.out")
             if code != 0:
                 problems.append(f"ISS replay exited with {code}: {tail(iss_text, 2).strip()}")
+            elif config.get("expect_wakes"):
+                problems += wake_problems(config["expect_wakes"], iss_text)
             reference = mask_stores(split_threads(replay_log.read_text()), masked, registers) \
                 if replay_log.exists() else {}
             problems += debug_problems(text, reference)
