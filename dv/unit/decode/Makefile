@@ -44,6 +44,8 @@ run: $(BUILD)/decode/Vtb_decode $(BUILD)/fetch/Vtb_fetch
 	grep -E '^(longloop|PASS)' $(BUILD)/fetch.longloop.log
 	$(BUILD)/fetch/Vtb_fetch +test=resv > $(BUILD)/fetch.resv.log
 	grep -E '^(resv|PASS)' $(BUILD)/fetch.resv.log
+	$(BUILD)/fetch/Vtb_fetch +test=looperr > $(BUILD)/fetch.looperr.log
+	grep -E '^(looperr|PASS)' $(BUILD)/fetch.looperr.log
 
 clean:
 	rm -rf $(BUILD)

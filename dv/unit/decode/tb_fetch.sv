@@ -84,6 +84,7 @@ module tb_fetch;
   int                         n_reload = 0;
   int                         n_stop = 0;
   int                         n_starve = 0;
+  int                         n_copy_err      [MaxThreads][2] = '{default: '{default: 0}};
   int                         cycle = 0;
   string                      test;
 
@@ -91,20 +92,36 @@ module tb_fetch;
   imem_req_t                  req_d1;
   imem_req_t                  req_d2;
   logic                       retry_d2;
+  logic                       inject_d1;
+  logic                       inject_d2;
   int                         line_reqs       [MaxThreads]                 [logic [31:0]];
 
+  // one ERROR injected per thread, on request number inject_nth of line inject_addr
+  logic      [          31:0] inject_addr     [MaxThreads] = '{default: '0};
+  int                         inject_nth      [MaxThreads] = '{default: 0};
+
   always_ff @(posedge clk) begin
-    req_d1   <= rst_n ? imem_req : '0;
-    req_d2   <= req_d1;
-    retry_d2 <= retry_mask[req_d1.tid] && $urandom_range(99) < retry_pct;
-    if (imem_req.valid && rst_n) line_reqs[imem_req.tid][imem_req.addr]++;
+    req_d1    <= rst_n ? imem_req : '0;
+    req_d2    <= req_d1;
+    retry_d2  <= retry_mask[req_d1.tid] && $urandom_range(99) < retry_pct;
+    inject_d1 <= 1'b0;
+    inject_d2 <= inject_d1;
+    if (imem_req.valid && rst_n) begin
+      line_reqs[imem_req.tid][imem_req.addr]++;
+      inject_d1 <= imem_req.addr == inject_addr[imem_req.tid] &&
+                   line_reqs[imem_req.tid][imem_req.addr] == inject_nth[imem_req.tid];
+    end
   end
 
   always_comb begin
     imem_rsp = '0;
     if (req_d2.valid) begin
       imem_rsp.valid = 1'b1;
-      if (req_d2.addr >= ErrBase) begin
+      if (inject_d2) begin
+        // send the inverted line, so that a copy of ERROR data shows up as wrong packets
+        imem_rsp.code = RSP_ERROR;
+        for (int i = 0; i < 4; i++) imem_rsp.data[32*i+:32] = ~mem[req_d2.addr[31:2]+i];
+      end else if (req_d2.addr >= ErrBase) begin
         imem_rsp.code = RSP_ERROR;
       end else if (retry_d2) begin
         imem_rsp.code = RSP_RETRY;
@@ -138,6 +155,12 @@ module tb_fetch;
   logic [31:0] w_lc[MaxThreads][2];
   upd_t upd_q[MaxThreads][$];
 
+  // the walk sees the injected ERROR from back edge number w_err_after until the
+  // next redirect, because the window holds the failed line until then
+  logic [31:0] w_err_line[MaxThreads] = '{default: '0};
+  int w_err_after[MaxThreads] = '{default: 0};
+  logic w_err_on[MaxThreads] = '{default: 1'b0};
+
   function automatic logic [31:0] near_start(logic [31:0] pc);
     int k;
     k = $urandom_range(starts.size() - 1);
@@ -166,7 +189,8 @@ module tb_fetch;
     n = 4;
     last = '0;
     for (int i = 0; i < 4; i++) begin
-      if (e.pc + 32'(4 * i) >= ErrBase) begin
+      if (e.pc + 32'(4 * i) >= ErrBase ||
+          (w_err_on[t] && (e.pc + 32'(4 * i)) >> 4 == w_err_line[t] >> 4)) begin
         e.fetch_err = 1'b1;
         last = '0;
         n = i + 1;
@@ -195,6 +219,10 @@ module tb_fetch;
     end
     e.loop_back = {back1, back0};
     e.next_pc = back0 ? w_sa[t][0] : back1 ? w_sa[t][1] : e.seq_pc;
+    if (e.loop_back != 2'b00 && w_err_after[t] > 0) begin
+      w_err_after[t]--;
+      w_err_on[t] = w_err_after[t] == 0;
+    end
 
     // loop register writers
     found = 1'b0;
@@ -321,6 +349,7 @@ module tb_fetch;
     w_lc[t][0] = lc0;
     w_sa[t][1] = sa1;
     w_lc[t][1] = lc1;
+    w_err_on[t] = 1'b0;
     upd_q[t].delete();
   endtask
 
@@ -401,6 +430,15 @@ module tb_fetch;
       if (u_dut.g_thread[t].g_on.u_thread.reload) n_reload++;
       if (u_dut.g_thread[t].g_on.u_thread.stop_on) n_stop++;
       if (u_dut.g_thread[t].g_on.u_thread.stop_starve) n_starve++;
+      for (int j = 0; j < 2; j++) begin
+        if (u_dut.g_thread[t].g_on.u_thread.cap_q[j] &&
+            u_dut.g_thread[t].g_on.u_thread.rsp_valid_i &&
+            u_dut.g_thread[t].g_on.u_thread.rsp_code_i == RSP_ERROR &&
+            u_dut.g_thread[t].g_on.u_thread.rsp_slot_i ==
+            2'(u_dut.g_thread[t].g_on.u_thread.cap_slot_q + 2'(j)) &&
+            !u_dut.g_thread[t].g_on.u_thread.flush_o && fetch_en[t])
+          n_copy_err[t][j]++;
+      end
     end
   end
 
@@ -635,6 +673,97 @@ module tb_fetch;
       if (missed != 0 || n_back_thread[0] < 80) begin
         errors++;
         $display("FAIL reserved thread missed turns");
+      end
+
+    end else if (test == "looperr") begin
+      // the refetch of the loop start lines at the first back edge is answered ERROR,
+      // on the start line in thread 0 and on the line after it in thread 1, and the
+      // fault is followed by a redirect to its packet with the loop state of the walk
+      logic [31:0] loop_start[2];
+      logic [31:0] fault_pc  [2];
+      int          faults    [2];
+      int          since     [2];
+      int          next;
+      retry_pct = 0;
+      for (int i = 0; i < MemWords; i++) mem[i] = {2'b10, 2'b00, 2'b00, body() [25:0]};
+      loop_start = '{32'h200, 32'h400};
+      fault_pc = '{32'h200, 32'h410};
+      mem[32'h22c/4][29:28] = 2'b01;
+      mem[32'h43c/4][29:28] = 2'b10;
+      starts = '{32'h0};
+      fetch_en = 4'b0011;
+      do_redirect(0, loop_start[0], loop_start[0], 6, 32'h0, 0);
+      step();
+      do_redirect(1, loop_start[1], 32'h0, 0, loop_start[1], 6);
+      step();
+      redirect = '0;
+      for (int t = 0; t < 2; t++) begin
+        inject_addr[t] = {fault_pc[t][31:4], 4'd0};
+        inject_nth[t]  = 2;
+        w_err_line[t]  = fault_pc[t];
+        w_err_after[t] = 1;
+      end
+      faults = '{0, 0};
+      since  = '{-1, -1};
+      next   = 0;
+
+      for (int c = 0; c < 800; c++) begin
+        redirect  = '0;
+        pop_valid = 1'b0;
+
+        // exception entry five cycles after the faulting packet left
+        for (int t = 0; t < 2; t++) begin
+          if (since[t] >= 0) since[t]++;
+          if (since[t] >= 5 && !redirect.valid) begin
+            do_redirect(t, fault_pc[t], w_sa[t][0], w_lc[t][0], w_sa[t][1], w_lc[t][1]);
+            since[t] = -1;
+          end
+        end
+
+        for (int i = 0; i < 2; i++) begin
+          int t;
+          t = (next + i) % 2;
+          if (!pop_valid && head_valid[t] && !(redirect.valid && redirect.tid == tid_t'(t))) begin
+            pop_valid = 1'b1;
+            pop_tid   = tid_t'(t);
+            next      = 1 - t;
+            // packets behind the fault are popped but never reach W
+            if (since[t] < 0) begin
+              if (head_pkt[t].fetch_err) begin
+                faults[t]++;
+                if (head_pkt[t].pc !== fault_pc[t]) begin
+                  errors++;
+                  $display("FAIL looperr T%0d fetch error at %h, expected %h", t, head_pkt[t].pc,
+                           fault_pc[t]);
+                end
+                since[t] = 0;
+              end
+              check_pop(t);
+            end
+          end
+        end
+        step();
+      end
+
+      for (int t = 0; t < 2; t++) begin
+        $display(
+            "looperr: T%0d %0d fetch error, copy of line %0d answered ERROR %0d times, lines %h and %h requested %0d and %0d times, LC %0d",
+            t, faults[t], t, n_copy_err[t][t], loop_start[t], loop_start[t] + 32'h10,
+            line_reqs[t][loop_start[t]], line_reqs[t][loop_start[t]+32'h10], w_lc[t][t]);
+        if (faults[t] != 1 || n_copy_err[t][t] != 1 || n_copy_err[t][1-t] != 0) begin
+          errors++;
+          $display("FAIL looperr T%0d fetch error not seen exactly once on the copy", t);
+        end
+        if (w_lc[t][t] != 0) begin
+          errors++;
+          $display("FAIL looperr T%0d loop did not run out", t);
+        end
+      end
+
+      // after the failed copy the loop must build a new one, not refetch at every back edge
+      if (line_reqs[0][32'h200] > 4 || line_reqs[1][32'h400] > 2 || line_reqs[1][32'h410] > 4) begin
+        errors++;
+        $display("FAIL looperr loop start copy not rebuilt");
       end
 
     end else if (test == "rate") begin
