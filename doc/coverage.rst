@@ -277,12 +277,18 @@ Both totals meet the target. The package and ``eel_core`` hold no statements
 and have no points. ``verilator_coverage`` prints lower figures in its own
 summary because it counts every instance and the testbench code separately.
 
-One branch point was not hit and is counted as missed: the else arm in
-``eel_fetch_thread`` taken when a line copied into the loop-start buffer is
-answered ERROR. The lines copied are those of a loop body that has already
-run, and the testbench instruction memory answers ERROR by address only, so
-the point needs an error injected into a fetch that succeeded before. The
-testbench has no such option yet.
+The else arm in ``eel_fetch_thread`` that is taken when a line being copied
+into the loop-start buffer is answered ERROR is reached only by the
+``looperr`` test of the fetch testbench. The core suite does not reach it,
+because the top-level instruction memory answers ERROR by address and no
+program takes a back edge into a line that answers ERROR. The test answers
+ERROR to the refetch made by the first back edge of a loop, on the start line
+in thread 0 and on the line after it in thread 1. The packet at the failed
+line must be presented with ``fetch_err`` at its own address and every other
+packet must match the reference walk. After a redirect to the faulting packet,
+as the exception would make, the loop must run out with a rebuilt copy, which
+is checked by a bound on the requests of the two start lines. The ``decode``
+unit built alone with the coverage shim counts the arm twice.
 
 Every cover point of the test plan was hit, the least often
 ``eel_cover.ExcFetchError`` with 12 hits. Every cover point of the RTL was hit
@@ -338,3 +344,6 @@ The directed tests added for this measurement are listed below.
        and a fetch error (``eel_fetch``)
    * - ``ctl`` unit testbench
      - Reads of the thread CTRL register and of PERF_CLEAR (``eel_ctl``)
+   * - ``looperr`` (fetch testbench)
+     - ERROR on a line copied into the loop-start buffer
+       (``eel_fetch_thread``)
