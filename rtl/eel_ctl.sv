@@ -80,12 +80,6 @@ module eel_ctl
     tid_t       target;
   } irq_cfg_t;
 
-  // a larger key wins, and a tie goes to the lower line
-  typedef struct packed {
-    logic       valid;
-    logic [3:0] prio;
-  } irq_key_t;
-
   typedef enum logic [1:0] {
     DEC_NONE,
     DEC_GLOBAL,
@@ -403,39 +397,55 @@ module eel_ctl
   end
 
   // interrupt routing
-  // The lower lines of every pair sit on the left, so taking the right only when it is
-  // strictly larger resolves ties by line without comparing line numbers.
-  function automatic irq_req_t irq_best(input irq_key_t [NumIrq-1:0] keys);
-    irq_key_t [NumIrq-1:0]                level;
-    logic     [NumIrq-1:0][IrqLineW-1:0] line;
-    logic                                right;
-    level = keys;
-    for (int k = 0; k < NumIrq; k++) begin
-      line[k] = IrqLineW'(k);
-    end
-    for (int width = NumIrq / 2; width >= 1; width = width / 2) begin
-      for (int i = 0; i < width; i++) begin
-        right    = level[2*i+1] > level[2*i];
-        level[i] = right ? level[2*i+1] : level[2*i];
-        line[i]  = right ? line[2*i+1] : line[2*i];
+  // Each thread keeps the lines of the highest priority, one priority bit at a
+  // time from bit 3 down, and then takes the lowest line left, so a tie goes to
+  // the lower line. The request carries line zero when it is not valid.
+  function automatic irq_req_t irq_lowest(input logic [NumIrq-1:0] lines);
+    logic [NumIrq-1:0]                  any;
+    logic [NumIrq-1:0][IrqLineW-1:0]    line;
+    any = lines;
+    line = '0;
+    for (int level = 0; level < IrqLineW; level++) begin
+      for (int i = 0; i < (NumIrq >> (level + 1)); i++) begin
+        line[i] = any[2*i] ? line[2*i] : line[2*i+1] | IrqLineW'(1 << level);
+        any[i]  = any[2*i] || any[2*i+1];
       end
     end
-    return '{valid: level[0].valid, line: line[0]};
+    return '{valid: any[0], line: line[0]};
   endfunction
+
+  logic [NumIrq-1:0]       irq_pending;
+  logic [3:0][NumIrq-1:0]  irq_prio_bits;
+
+  assign irq_pending = irq_raw_q & irq_enable_q;
+
+  always_comb begin
+    for (int k = 0; k < NumIrq; k++) begin
+      for (int b = 0; b < 4; b++) begin
+        irq_prio_bits[b][k] = irq_cfg_q[k].prio[b];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_req_q <= '0;
     end else begin
       for (int t = 0; t < MaxThreads; t++) begin
-        irq_key_t [NumIrq-1:0] keys;
-        irq_req_t              best;
+        logic [NumIrq-1:0] lines;
+        logic [NumIrq-1:0] higher;
+        irq_req_t          best;
 
         for (int k = 0; k < NumIrq; k++) begin
-          keys[k].valid  = irq_raw_q[k] && irq_enable_q[k] && irq_cfg_q[k].target == tid_t'(t);
-          keys[k].prio   = irq_cfg_q[k].prio;
+          lines[k] = irq_pending[k] && irq_cfg_q[k].target == tid_t'(t);
         end
-        best = irq_best(keys);
+        for (int b = 3; b >= 0; b--) begin
+          higher = lines & irq_prio_bits[b];
+          if (higher != '0) begin
+            lines = higher;
+          end
+        end
+        best = irq_lowest(lines);
         irq_req_q[t].valid <= best.valid && t < NUM_THREADS;
         irq_req_q[t].line  <= best.line;
       end
@@ -576,7 +586,7 @@ module eel_ctl
         end else if (s_axi_araddr_i == OffIrqRaw) begin
           rd_data = irq_raw_q;
         end else if (s_axi_araddr_i == OffIrqPending) begin
-          rd_data = irq_raw_q & irq_enable_q;
+          rd_data = irq_pending;
         end else if (s_axi_araddr_i >= 12'h180 && s_axi_araddr_i[1:0] == 2'b00) begin
           rd_data = {24'b0, irq_cfg_q[s_axi_araddr_i[6:2]].prio, 2'b00,
                      irq_cfg_q[s_axi_araddr_i[6:2]].target};
