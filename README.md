@@ -119,7 +119,7 @@ other.
 | ALU32 in every slot; SIMD, multiplies, dot product, sliding-window FIR, complex multiply, LMS multiply-accumulate, SAD, ACS with HIST in X0 and X1 | `eel_xu`, `eel_alu32` | `alu32`, `xu`, the six kernels `k_*` |
 | Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*`, `c_fault_entry_clear`, `c_replay_other_thread` |
 | Conditions and one-level `.new` predicates, branches, compare-and-jump, two loop levels, precise exceptions, trap and rte, wait, commit trace (with `TRACE` set) | `eel_flow` | `pred_new`, `c_new_disabled_producer`, `c_pred_new_disabled`, `flow`, `c_loop_end_branch`, `trap`, `misalign`, `data_error`, `c_error_beats_retry` |
-| Interrupt routing and priority, wait and resume, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel` included), `a_irq_route`, `a_irq_route_busy` |
+| Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel` and `i_irq_wake_pulse` included), `a_irq_route`, `a_irq_route_busy` |
 | AXI4-Lite control port: thread start, halt, resume, step, debug window, counters | `eel_ctl` | `a_step`, `a_debug_regs`, halt and mode-change runs, error responses in every run |
 
 Every program runs in interleaved and dynamic mode, with and without injected
@@ -167,10 +167,6 @@ Kernel outputs are also checked against NumPy fixed-point models
   assertions in `eel_fetch` in every simulation. The top-level measurement
   (`m_fetch_fair`) reports the longest waits in cycles without a bound,
   because the specification gives none in cycles.
-- A waiting thread woken by an interrupt line that drops again before its
-  entry is sent continues after the wait without taking the interrupt. The
-  ISS replay does not model this, so `i_irq_cancel` holds its lines for 20
-  cycles.
 - Programs that take interrupts are compared with the ISS run that replays the
   RTL's interrupt positions, not between modes, because the positions depend
   on timing.
