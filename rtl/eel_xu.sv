@@ -28,6 +28,10 @@ module eel_xu
     $error("eel_xu serves slots X0 and X1 only");
   end
 
+  // vmpywh sums need 49 bits, and the vmpyh lanes 2 and 3 need 34
+  localparam int unsigned PartW = 50;
+  localparam int unsigned UpperW = 34;
+
   typedef struct packed {
     logic        alu;
     logic        xu;
@@ -59,17 +63,18 @@ module eel_xu
   } e2_xu_t;
 
   typedef struct packed {
-    logic             xu;
-    logic [5:0]       op;
-    logic             sat_en;
-    reg_ref_t         d;
-    logic [1:0]       pd;
-    logic [63:0]      total;
-    logic [3:0][49:0] part;
-    logic [7:0]       pred;
-    logic             sat;
-    logic [31:0]      hist;
-    logic [3:0]       macs;
+    logic                   xu;
+    logic [5:0]             op;
+    logic                   sat_en;
+    reg_ref_t               d;
+    logic [1:0]             pd;
+    logic [63:0]            total;
+    logic [1:0][PartW-1:0]  part;
+    logic [1:0][UpperW-1:0] upper;
+    logic [7:0]             pred;
+    logic                   sat;
+    logic [31:0]            hist;
+    logic [3:0]             macs;
   } e3_xu_t;
 
   function automatic logic is_early(input logic [5:0] op);
@@ -227,12 +232,16 @@ module eel_xu
   end
 
   // E2 reduction
-  logic [63:0]       reduce_sum;
-  logic [ 3:0][49:0] reduce_part;
-  logic              reduce_sat;
-  logic [31:0]       reduce_hist;
+  logic [63:0]             reduce_sum;
+  logic [ 1:0][ PartW-1:0] reduce_part;
+  logic [ 1:0][UpperW-1:0] reduce_upper;
+  logic                    reduce_sat;
+  logic [31:0]             reduce_hist;
 
-  eel_xu_reduce u_reduce (
+  eel_xu_reduce #(
+      .PartW (PartW),
+      .UpperW(UpperW)
+  ) u_reduce (
       .op_i(e2_q.op),
       .aux_i(e2_q.aux[1:0]),
       .product_i(e2_q.products),
@@ -242,6 +251,7 @@ module eel_xu
       .sum_o(reduce_sum),
       .hist_o(reduce_hist),
       .part_o(reduce_part),
+      .upper_o(reduce_upper),
       .sat_o(reduce_sat)
   );
 
@@ -258,6 +268,7 @@ module eel_xu
       e3_q.pd <= e2_q.pd;
       e3_q.total <= e2_q.early ? e2_q.early_result : reduce_sum;
       e3_q.part <= reduce_part;
+      e3_q.upper <= reduce_upper;
       e3_q.pred <= e2_q.early_pred;
       e3_q.sat <= e2_q.early_sat | reduce_sat;
       e3_q.hist <= reduce_hist;
@@ -269,11 +280,15 @@ module eel_xu
   logic [63:0] final_result;
   logic        final_sat;
 
-  eel_xu_final u_final (
+  eel_xu_final #(
+      .PartW (PartW),
+      .UpperW(UpperW)
+  ) u_final (
       .op_i(e3_q.op),
       .sat_en_i(e3_q.sat_en),
       .sum_i(e3_q.total),
       .part_i(e3_q.part),
+      .upper_i(e3_q.upper),
       .result_o(final_result),
       .sat_o(final_sat)
   );

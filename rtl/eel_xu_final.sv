@@ -1,70 +1,95 @@
 module eel_xu_final
   import eel_pkg::*;
-(
-    input  logic [ 5:0]       op_i,
-    input  logic              sat_en_i,
-    input  logic [63:0]       sum_i,
-    input  logic [ 3:0][49:0] part_i,
-    output logic [63:0]       result_o,
-    output logic              sat_o
+#(
+    parameter int unsigned PartW  = 50,
+    parameter int unsigned UpperW = 34
+) (
+    input  logic [ 5:0]             op_i,
+    input  logic                    sat_en_i,
+    input  logic [63:0]             sum_i,
+    input  logic [ 1:0][ PartW-1:0] part_i,
+    input  logic [ 1:0][UpperW-1:0] upper_i,
+    output logic [63:0]             result_o,
+    output logic                    sat_o
 );
+
+  localparam logic [PartW-1:0] Above32 = {PartW{1'b1}} << 31;
 
   xu_op_e op;
   assign op = xu_op_e'(op_i);
 
-  // in range when every bit above the result sign equals the sign
-  function automatic logic [49:0] clamp(input logic [49:0] value, input int unsigned bits);
-    logic [49:0] above;
-    logic [49:0] high;
-    above = {50{1'b1}} << (bits - 1);
-    high  = ~above;
-    if ((value & above) == 50'd0 || (value & above) == above) return value;
-    return value[49] ? above : high;
-  endfunction
-
-  logic [3:0][49:0] limited;
-  logic [3:0]       changed;
+  // limit of every lane, one width per operation
+  logic [PartW-1:0] above;
+  logic             limit_low;
+  logic             limit_high;
 
   always_comb begin
-    limited  = part_i;
+    above      = Above32;
+    limit_low  = 1'b0;
+    limit_high = 1'b0;
+    unique case (op)
+      XU_VMPYH: begin
+        limit_low  = sat_en_i;
+        limit_high = sat_en_i;
+      end
+      XU_VMPYWH: begin
+        above     = {PartW{1'b1}} << 47;
+        limit_low = sat_en_i;
+      end
+      XU_VFIR: limit_low = sat_en_i;
+      XU_CMPY: limit_low = 1'b1;
+      XU_LMSMAC: begin
+        above     = {PartW{1'b1}} << 15;
+        limit_low = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // a lane is in range when every bit above its sign equals the sign
+  logic [3:0][PartW-1:0] part;
+  logic [3:0][PartW-1:0] bound;
+  logic [3:0]            limit;
+  logic [3:0][PartW-1:0] high;
+  logic [3:0][PartW-1:0] limited;
+  logic [3:0]            changed;
+
+  always_comb begin
+    part  = {PartW'($signed(upper_i[1])), PartW'($signed(upper_i[0])), part_i[1], part_i[0]};
+    bound = {Above32, Above32, above, above};
+    limit = {limit_high, limit_high, limit_low, limit_low};
+    for (int k = 0; k < 4; k++) begin
+      high[k]    = part[k] & bound[k];
+      changed[k] = limit[k] & (high[k] != '0) & (high[k] != bound[k]);
+      limited[k] = part[k];
+      if (changed[k]) limited[k] = part[k][PartW-1] ? bound[k] : ~bound[k];
+    end
+  end
+
+  // packing
+  always_comb begin
     result_o = sum_i;
     unique case (op)
       XU_VMPYH: begin
-        for (int k = 0; k < 4; k++) begin
-          if (sat_en_i) limited[k] = clamp(part_i[k], 32);
-          result_o[k*16+:16] = limited[k][31:16];
-        end
+        for (int k = 0; k < 4; k++) result_o[k*16+:16] = limited[k][31:16];
       end
       XU_VMPYWH: begin
-        for (int k = 0; k < 2; k++) begin
-          if (sat_en_i) limited[k] = clamp(part_i[k], 48);
-          result_o[k*32+:32] = limited[k][47:16];
-        end
+        for (int k = 0; k < 2; k++) result_o[k*32+:32] = limited[k][47:16];
       end
       XU_VFIR: begin
-        for (int k = 0; k < 2; k++) begin
-          if (sat_en_i) limited[k] = clamp(part_i[k], 32);
-          result_o[k*32+:32] = limited[k][31:0];
-        end
+        for (int k = 0; k < 2; k++) result_o[k*32+:32] = limited[k][31:0];
       end
       XU_CMPY: begin
-        for (int k = 0; k < 2; k++) begin
-          limited[k] = clamp(part_i[k], 32);
-          result_o[k*16+:16] = limited[k][31:16];
-        end
+        for (int k = 0; k < 2; k++) result_o[k*16+:16] = limited[k][31:16];
         result_o[63:32] = 32'd0;
       end
       XU_LMSMAC: begin
-        for (int k = 0; k < 2; k++) begin
-          limited[k] = clamp(part_i[k], 16);
-          result_o[k*16+:16] = limited[k][15:0];
-        end
+        for (int k = 0; k < 2; k++) result_o[k*16+:16] = limited[k][15:0];
         result_o[63:32] = 32'd0;
       end
       XU_MPYI: result_o[63:32] = 32'd0;
       default: ;
     endcase
-    for (int k = 0; k < 4; k++) changed[k] = (limited[k] != part_i[k]);
   end
 
   assign sat_o = |changed;

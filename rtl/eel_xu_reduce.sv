@@ -1,19 +1,25 @@
 module eel_xu_reduce
   import eel_pkg::*;
-(
-    input  logic [ 5:0]       op_i,
-    input  logic [ 1:0]       aux_i,
-    input  logic [ 3:0][33:0] product_i,
-    input  logic [63:0]       acc_i,
-    input  logic [63:0]       early_i,
-    input  logic [31:0]       hist_i,
-    output logic [63:0]       sum_o,
-    output logic [31:0]       hist_o,
-    output logic [ 3:0][49:0] part_o,
-    output logic              sat_o
+#(
+    parameter int unsigned PartW  = 50,
+    parameter int unsigned UpperW = 34
+) (
+    input  logic [ 5:0]             op_i,
+    input  logic [ 1:0]             aux_i,
+    input  logic [ 3:0][      33:0] product_i,
+    input  logic [63:0]             acc_i,
+    input  logic [63:0]             early_i,
+    input  logic [31:0]             hist_i,
+    output logic [63:0]             sum_o,
+    output logic [31:0]             hist_o,
+    output logic [ 1:0][ PartW-1:0] part_o,
+    output logic [ 1:0][UpperW-1:0] upper_o,
+    output logic                    sat_o
 );
 
-  localparam logic [49:0] Round = 50'h8000;
+  localparam logic [PartW-1:0] Round = PartW'('h8000);
+  localparam logic [PartW-1:0] LmsStep = PartW'('h1_0000);
+  localparam logic [33:0] LmsLimit = 34'h0_4000_0000;
 
   xu_op_e op;
   logic   accumulate;
@@ -80,55 +86,86 @@ module eel_xu_reduce
     end
   end
 
-  // narrow sums for the rounding and saturating operations
-  logic [ 3:0][49:0] wide;
-  logic [49:0]       round;
-  logic [ 1:0][49:0] rounded;
-  logic [ 1:0]       clamp;
+  // lane sums of the rounding and saturating operations
+  // Lanes 2 and 3 serve vmpyh alone. A lane that an operation does not use
+  // carries an unspecified value, which eel_xu_final leaves out of the result
+  // and of the saturation flag.
+  logic [      1:0][PartW-1:0] wide;
+  logic [      1:0][PartW-1:0] first;
+  logic [      1:0][PartW-1:0] second;
+  logic [      1:0][PartW-1:0] third;
+  logic [      1:0]            carry;
+  logic [      1:0][PartW-1:0] sum;
+  logic [      1:0]            clamp;
+  logic [PartW-1:0]            round;
+
+  assign round   = rounding ? Round : '0;
+  assign wide[0] = PartW'($signed(product_i[0]));
+  assign wide[1] = PartW'($signed(product_i[1]));
+
+  // Only (-32768)^2 rounds past the 32-bit limit of lmsmac, so its clamp is
+  // found from the product. The accumulator is added in the high half, where
+  // the clamp takes away one, and the high half is then shifted down.
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      clamp[k] = (product_i[k] == LmsLimit);
+    end
+  end
 
   always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      wide[k] = 50'($signed(product_i[k]));
-    end
-    round   = rounding ? Round : 50'd0;
-    part_o  = '0;
-    rounded = '0;
-    clamp   = 2'b00;
+    first  = '0;
+    second = '0;
+    third  = '0;
+    carry  = 2'b00;
     unique case (op)
       XU_VMPYH: begin
-        for (int k = 0; k < 4; k++) part_o[k] = (fractional ? wide[k] << 1 : wide[k]) + round;
+        for (int k = 0; k < 2; k++) begin
+          first[k]  = wide[k] << fractional;
+          second[k] = round;
+        end
       end
       XU_VMPYWH: begin
         for (int k = 0; k < 2; k++) begin
-          part_o[k] = ((wide[2*k+1] << 16) + wide[2*k]) << fractional;
-          part_o[k] = part_o[k] + round;
+          first[k]  = PartW'($signed(product_i[2*k+1])) << (16 + fractional);
+          second[k] = PartW'($signed(product_i[2*k])) << fractional;
+          third[k]  = round;
         end
       end
       XU_VFIR: begin
         for (int k = 0; k < 2; k++) begin
-          part_o[k] = (fractional ? (wide[2*k] + wide[2*k+1]) << 1 : wide[2*k] + wide[2*k+1]);
-          if (accumulate) part_o[k] = part_o[k] + 50'($signed(acc_i[k*32+:32]));
+          first[k]  = PartW'($signed(product_i[2*k])) << fractional;
+          second[k] = PartW'($signed(product_i[2*k+1])) << fractional;
+          if (accumulate) third[k] = PartW'($signed(acc_i[k*32+:32]));
         end
       end
       XU_CMPY: begin
-        if (conjugate) begin
-          part_o[0] = ((wide[0] + wide[1]) << 1) + Round;
-          part_o[1] = ((wide[3] - wide[2]) << 1) + Round;
-        end else begin
-          part_o[0] = ((wide[0] - wide[1]) << 1) + Round;
-          part_o[1] = ((wide[2] + wide[3]) << 1) + Round;
-        end
+        first[0]  = wide[0] << 1;
+        second[0] = (PartW'($signed(product_i[1])) << 1) ^ {PartW{~conjugate}};
+        carry[0]  = ~conjugate;
+        first[1]  = PartW'($signed(product_i[3])) << 1;
+        second[1] = (PartW'($signed(product_i[2])) << 1) ^ {PartW{conjugate}};
+        carry[1]  = conjugate;
+        for (int k = 0; k < 2; k++) third[k] = Round;
       end
       XU_LMSMAC: begin
         for (int k = 0; k < 2; k++) begin
-          rounded[k] = (wide[k] << 1) + Round;
-          clamp[k]   = ($signed(rounded[k]) > $signed(50'h7FFF_FFFF));
-          if (clamp[k]) rounded[k] = 50'h7FFF_FFFF;
-          part_o[k] = 50'($signed(rounded[k][31:16])) + 50'($signed(acc_i[k*16+:16]));
+          first[k]  = wide[k] << 1;
+          second[k] = PartW'($signed(acc_i[k*16+:16])) << 16;
+          third[k]  = clamp[k] ? Round - LmsStep : Round;
         end
       end
       default: ;
     endcase
+  end
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      sum[k] = first[k] + second[k] + third[k] + PartW'(carry[k]);
+      part_o[k] = (op == XU_LMSMAC) ? PartW'($signed(sum[k]) >>> 16) : sum[k];
+    end
+    for (int k = 0; k < 2; k++) begin
+      upper_o[k] = (fractional ? product_i[k+2] << 1 : product_i[k+2]) + UpperW'(round);
+    end
   end
 
   assign sat_o = (op == XU_LMSMAC) & |clamp;
