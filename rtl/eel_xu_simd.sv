@@ -131,41 +131,68 @@ module eel_xu_simd
   end
 
   // lane shifts
-  logic [63:0] shift_b;
-  logic [63:0] shift_h;
-  logic [63:0] shift_w;
-  logic [63:0] shift_d;
+  // A left shift uses the right shifter with the word bit-reversed on the way
+  // in and out. The reversal also swaps the lanes, which does not matter
+  // because every lane shifts by the same amount.
+  logic        left;
   logic        arith;
-
-  assign arith = (op == XU_VASR);
-
-  always_comb begin
-    for (int j = 0; j < 8; j++) begin
-      if (op == XU_VASL) shift_b[j*8+:8] = a_i[j*8+:8] << b_i[2:0];
-      else shift_b[j*8+:8] = 8'($signed({arith & a_i[j*8+7], a_i[j*8+:8]}) >>> b_i[2:0]);
-    end
-    for (int j = 0; j < 4; j++) begin
-      if (op == XU_VASL) shift_h[j*16+:16] = a_i[j*16+:16] << b_i[3:0];
-      else shift_h[j*16+:16] = 16'($signed({arith & a_i[j*16+15], a_i[j*16+:16]}) >>> b_i[3:0]);
-    end
-    for (int j = 0; j < 2; j++) begin
-      if (op == XU_VASL) shift_w[j*32+:32] = a_i[j*32+:32] << b_i[4:0];
-      else shift_w[j*32+:32] = 32'($signed({arith & a_i[j*32+31], a_i[j*32+:32]}) >>> b_i[4:0]);
-    end
-    if (op == XU_VASL) shift_d = a_i << b_i[5:0];
-    else shift_d = 64'($signed({arith & a_i[63], a_i}) >>> b_i[5:0]);
-  end
-
+  logic [63:0] shift_in;
+  logic [ 5:0] amount;
+  logic [63:0] fill;
+  logic [63:0] shift_out;
   logic [63:0] shifted;
 
+  assign left  = (op == XU_VASL);
+  assign arith = (op == XU_VASR);
+
+  function automatic logic [63:0] reverse(input logic [63:0] value);
+    for (int i = 0; i < 64; i++) reverse[i] = value[63-i];
+  endfunction
+
+  assign shift_in = left ? reverse(a_i) : a_i;
+
+  // shift amount and sign fill per lane size
   always_comb begin
     unique case (lane_size)
-      2'd0:    shifted = shift_b;
-      2'd1:    shifted = shift_h;
-      2'd2:    shifted = shift_w;
-      default: shifted = shift_d;
+      2'd0:    amount = {3'd0, b_i[2:0]};
+      2'd1:    amount = {2'd0, b_i[3:0]};
+      2'd2:    amount = {1'd0, b_i[4:0]};
+      default: amount = b_i[5:0];
     endcase
+    for (int i = 0; i < 64; i++) begin
+      unique case (lane_size)
+        2'd0:    fill[i] = arith & shift_in[i|7];
+        2'd1:    fill[i] = arith & shift_in[i|15];
+        2'd2:    fill[i] = arith & shift_in[i|31];
+        default: fill[i] = arith & shift_in[63];
+      endcase
+    end
   end
+
+  // right shift kept within each lane
+  always_comb begin
+    logic [63:0] level;
+    level = shift_in;
+    for (int s = 0; s < 6; s++) begin
+      logic [63:0] next;
+      for (int i = 0; i < 64; i++) begin
+        logic same_lane;
+        unique case (lane_size)
+          2'd0:    same_lane = (i & 7) + (1 << s) < 8;
+          2'd1:    same_lane = (i & 15) + (1 << s) < 16;
+          2'd2:    same_lane = (i & 31) + (1 << s) < 32;
+          default: same_lane = i + (1 << s) < 64;
+        endcase
+        if (!amount[s]) next[i] = level[i];
+        else if (same_lane) next[i] = level[(i+(1<<s))&63];
+        else next[i] = fill[i];
+      end
+      level = next;
+    end
+    shift_out = level;
+  end
+
+  assign shifted = left ? reverse(shift_out) : shift_out;
 
   // path metric sums, compared and selected in E2
   logic [15:0] path_lo;
