@@ -132,14 +132,15 @@ module eel_xu_mul
     end
   end
 
-  // byte absolute differences, summed in pairs
+  // byte absolute differences from the borrow, summed in pairs
+  logic [7:0][8:0] diff;
   logic [7:0][7:0] abs_diff;
   logic [3:0][8:0] diff_pair;
 
   always_comb begin
     for (int j = 0; j < 8; j++) begin
-      if (a_i[j*8+:8] >= b_i[j*8+:8]) abs_diff[j] = a_i[j*8+:8] - b_i[j*8+:8];
-      else abs_diff[j] = b_i[j*8+:8] - a_i[j*8+:8];
+      diff[j] = {1'b0, a_i[j*8+:8]} - {1'b0, b_i[j*8+:8]};
+      abs_diff[j] = (diff[j][7:0] ^ {8{diff[j][8]}}) + {7'd0, diff[j][8]};
     end
     for (int k = 0; k < 4; k++) begin
       diff_pair[k] = {1'b0, abs_diff[2*k]} + {1'b0, abs_diff[2*k+1]};
