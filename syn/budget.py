@@ -79,27 +79,37 @@ def read_boundary(path):
         match = re.fullmatch(r"(.+)/([A-Za-z0-9_]+)(?:\[(\d+)\])?", pin)
         if not match:
             fail(f"unparsed pin {pin}")
-        instance, port, _ = match.groups()
+        instance, port, index = match.groups()
         timing = None
         if fields[4] != "-":
             timing = tuple(number(field) for field in fields[4:])
-        ports.setdefault(instance, {}).setdefault((port, direction), []).append(
-            bit_budget(direction, kind, timing))
+        bits = ports.setdefault(instance, {}).setdefault((port, direction), {})
+        bit = int(index or 0)
+        if bit in bits:
+            fail(f"pin {pin} is listed twice")
+        bits[bit] = bit_budget(direction, kind, timing)
     return ports
 
 
-def port_budget(bits, direction):
-    # the most critical bit sets the value, and bits driven by a core port keep the core's
-    timed = [bit for bit in bits if bit[4] == "timed"]
-    core = [bit for bit in bits if bit[4] == "core"]
-    if not timed:
-        default = CORE_INPUT if direction == "input" else CORE_OUTPUT
-        return round(default[0]), round(default[1])
-    setup = min(timed, key=lambda bit: bit[2])
-    hold = min(timed, key=lambda bit: bit[3])
-    late = max([setup[0]] + [bit[0] for bit in core])
-    early = min([hold[1]] + [bit[1] for bit in core])
-    return round(late), round(early)
+def port_budget(bits, port):
+    """Return one (max, min) pair per bit, in bit order."""
+    if sorted(bits) != list(range(len(bits))):
+        fail(f"port {port} has missing bits")
+    return [(round(bits[bit][0]), round(bits[bit][1])) for bit in range(len(bits))]
+
+
+def tcl_value(pairs):
+    # a port whose bits share one budget is written as one pair
+    if len(set(pairs)) == 1:
+        return f"{{{pairs[0][0]} {pairs[0][1]}}}"
+    rows = [" ".join(f"{{{late} {early}}}" for late, early in pairs[start:start + 8])
+            for start in range(0, len(pairs), 8)]
+    return "{bits {\n      " + "\n      ".join(rows) + "\n    }}"
+
+
+def span(values):
+    low, high = min(values), max(values)
+    return f"{low}" if low == high else f"{low} to {high}"
 
 
 def main():
@@ -120,13 +130,13 @@ def main():
         for (port, direction), bits in sorted(ports[instance].items()):
             if port == "clk_i":
                 continue
-            table[unit][port] = (direction,) + port_budget(bits, direction)
+            table[unit][port] = (direction, port_budget(bits, f"{instance}/{port}"))
 
     lines = [BEGIN, "set budgets {"]
     for unit, entries in table.items():
         lines.append(f"  {unit} {{")
-        for port, (_, late, early) in entries.items():
-            lines.append(f"    {port} {{{late} {early}}}")
+        for port, (_, pairs) in entries.items():
+            lines.append(f"    {port} {tcl_value(pairs)}")
         lines.append("  }")
     lines += ["}", END]
 
@@ -140,15 +150,17 @@ def main():
         print("\n".join(lines))
 
     if args.rst:
-        rows = [(unit, port, direction, late, early)
-                for unit, entries in table.items()
-                for port, (direction, late, early) in entries.items()
-                if (late, early) != ((CORE_INPUT if direction == "input" else CORE_OUTPUT))]
         print(".. csv-table::")
         print('   :header: "Unit", "Port", "Maximum (ps)", "Minimum (ps)"')
         print()
-        for unit, port, _, late, early in rows:
-            print(f'   "``{unit}``", "``{port}``", {late}, {early}')
+        for unit, entries in table.items():
+            for port, (direction, pairs) in entries.items():
+                core = CORE_INPUT if direction == "input" else CORE_OUTPUT
+                if set(pairs) == {(round(core[0]), round(core[1]))}:
+                    continue
+                late = span([pair[0] for pair in pairs])
+                early = span([pair[1] for pair in pairs])
+                print(f'   "``{unit}``", "``{port}``", "{late}", "{early}"')
 
 
 if __name__ == "__main__":
