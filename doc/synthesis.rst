@@ -100,167 +100,174 @@ Unit port budgets
 A path that crosses from one unit into another must fit in one period, so the
 output delay of the driving port and the input delay of the receiving port
 add up to 2500 ps. The split comes from the full-core timing of ``make
-synth``. For the pin that drives the net between two units, the worst path
-through it has the arrival time ``a`` and the setup slack ``s``. When that
-path starts at a core input, its input delay ``e`` (1000 ps) is fixed, and
-``e`` is 0 otherwise. The rest of the period is shared in proportion to the
-delay on either side, so the input delay is
-``e + (2500 - e) (a - e) / (2500 - s - e)`` and the output delay is the rest,
-and both units see the slack of the full core in proportion to their delay.
-The input delay is then held between ``e + 300`` and ``2200``, so that each
-side keeps at least 300 ps. The synthesized netlist has no wires, port
-buffers or clock tree, and without this floor a flop that drives a unit port,
-or a port that feeds a flop, would be left well under 100 ps, less than its
-own clock-to-output delay and port buffer need after placement.
-For hold, the input delay is the minimum arrival less half the hold slack and
-the output delay is its negative, so each side keeps half of the hold slack.
+synth`` and is made for every bit of a port on its own. For the pin that
+drives the net between two units, the worst path through it has the arrival
+time ``a`` and the setup slack ``s``. When that path starts at a core input,
+its input delay ``e`` (1000 ps) is fixed, and ``e`` is 0 otherwise. The rest
+of the period is shared in proportion to the delay on either side, so the
+input delay is ``e + (2500 - e) (a - e) / (2500 - s - e)`` and the output
+delay is the rest, and both units see the slack of the full core in
+proportion to their delay. The input delay is then held between ``e + 300``
+and ``2200``, so that each side keeps at least 300 ps. The synthesized
+netlist has no wires, port buffers or clock tree, and without this floor a
+flop that drives a unit port, or a port that feeds a flop, would be left well
+under 100 ps, less than its own clock-to-output delay and port buffer need
+after placement. For hold, the input delay is the minimum arrival less half
+the hold slack and the output delay is its negative, so each side keeps half
+of the hold slack.
 
-Each port takes the values of its most critical bit. A port wired to a core
-port keeps the core's delays (1000 ps and 0 ps), and so does a port whose bits
-carry no timed path. Ports that connect to another unit are listed below. The
-values are in the budget block of ``syn/constraint.sdc``, which is written by
-``syn/budget.py`` from ``build/synth/sta_boundary.tsv``:
+A budget taken per port from its most critical bit does not add up for a path
+that runs through a unit on other bits. In ``eel_xu`` a bit of ``pipe_i``
+reaches ``w_o`` through one gate, and the per-port values of the two ports
+left that gate 25 ps short of the period, so every bit carries its own pair.
+A bit wired to a core port keeps the core's delays (1000 ps and 0 ps), and so
+does a bit that carries no timed path. The values are in the budget block of
+``syn/constraint.sdc``, one pair for a port whose bits share it and a pair per
+bit otherwise, which is written by ``syn/budget.py`` from
+``build/synth/sta_boundary.tsv``:
 
 .. code-block:: text
 
    python3 syn/budget.py build/synth/sta_boundary.tsv --sdc syn/constraint.sdc
    python3 syn/budget.py build/synth/sta_boundary.tsv --rst
 
-The table was derived from the closing run of the restructured core (under
-Results). In layout a port without a budget is an error, and ``make
-synth-unit`` uses the core's delays for it with a warning. ``eel_xu`` takes
-the budgets of X0 and ``eel_du`` those of D0.
+The block was derived from the closing run of the restructured core (under
+Results), before the area changes of ``eel_ctl`` and ``eel_xu``, which left
+their ports as they were. In layout a port without a budget is an error, and
+``make synth-unit`` uses the core's delays for it with a warning. ``eel_xu``
+takes the budgets of X0 and ``eel_du`` those of D0. The table gives the range
+over the bits of every port that connects to another unit.
 
 .. csv-table::
    :header: "Unit", "Port", "Maximum (ps)", "Minimum (ps)"
 
-   "``eel_fetch``", "``evb_i``", 149, 42
-   "``eel_fetch``", "``fetch_en_i``", 296, 59
-   "``eel_fetch``", "``head_pkt_o``", 1436, -32
-   "``eel_fetch``", "``head_valid_o``", 1341, 10
-   "``eel_fetch``", "``loop_upd_i``", 1104, 44
-   "``eel_fetch``", "``pop_tid_i``", 1984, 84
-   "``eel_fetch``", "``pop_valid_i``", 1977, 84
-   "``eel_fetch``", "``r_pkt_i``", 222, 53
-   "``eel_fetch``", "``r_pkt_o``", 1227, -64
-   "``eel_fetch``", "``redirect_i``", 386, 24
-   "``eel_fetch``", "``run_i``", 262, 29
-   "``eel_fetch``", "``sched_cfg_i``", 179, 13
-   "``eel_fetch``", "``vec_ready_o``", 1741, -69
-   "``eel_fetch``", "``vec_sel_i``", 830, 34
-   "``eel_sched``", "``abandon_o``", 321, -81
-   "``eel_sched``", "``dbg_i``", 274, 24
-   "``eel_sched``", "``fetch_en_o``", 2204, -59
-   "``eel_sched``", "``head_pkt_i``", 1064, 32
-   "``eel_sched``", "``head_valid_i``", 1159, -10
-   "``eel_sched``", "``irq_ie_i``", 227, 38
-   "``eel_sched``", "``irq_park_o``", 2033, -85
-   "``eel_sched``", "``irq_req_i``", 176, 17
-   "``eel_sched``", "``perf_empty_o``", 20, -122
-   "``eel_sched``", "``perf_issue_o``", 572, -98
-   "``eel_sched``", "``perf_issue_tid_o``", 759, -97
-   "``eel_sched``", "``pipe_o``", 2186, -86
-   "``eel_sched``", "``pop_tid_o``", 516, -84
-   "``eel_sched``", "``pop_valid_o``", 523, -84
-   "``eel_sched``", "``r_pkt_o``", 2278, -53
-   "``eel_sched``", "``redirect_i``", 386, 24
-   "``eel_sched``", "``run_ctl_i``", 162, 38
-   "``eel_sched``", "``sched_cfg_i``", 179, 13
-   "``eel_sched``", "``state_o``", 2233, -56
-   "``eel_sched``", "``vec_issue_o``", 434, -63
-   "``eel_sched``", "``vec_ready_i``", 759, 69
-   "``eel_sched``", "``vec_sel_o``", 1670, -34
-   "``eel_sched``", "``wdec_i``", 210, 26
-   "``eel_regfile``", "``base_e2_i``", 1299, 70
-   "``eel_regfile``", "``cs_o``", 2246, 48
-   "``eel_regfile``", "``flow_res_i``", 755, 64
-   "``eel_regfile``", "``hist_o``", 1790, -51
-   "``eel_regfile``", "``lane_e2_i``", 1041, 29
-   "``eel_regfile``", "``ld_w_i``", 1579, -47
-   "``eel_regfile``", "``opnd_o``", 2271, -49
-   "``eel_regfile``", "``pipe_i``", 314, 86
-   "``eel_regfile``", "``pred_e2_i``", 1282, 14
-   "``eel_regfile``", "``preds_o``", 2194, 20
-   "``eel_regfile``", "``r_pkt_i``", 1273, 64
-   "``eel_regfile``", "``usr_o``", 1798, 30
-   "``eel_regfile``", "``wdec_i``", 1756, 60
-   "``eel_regfile``", "``xu_w_i``", 312, 27
-   "``eel_xu``", "``cmp_e1_o``", 1433, -47
-   "``eel_xu``", "``en_e1_i``", 1441, 57
-   "``eel_xu``", "``hist_i``", 710, 51
-   "``eel_xu``", "``lane_e2_o``", 1386, -29
-   "``eel_xu``", "``macs_o``", 833, -45
-   "``eel_xu``", "``opnd_i``", 218, 49
-   "``eel_xu``", "``pipe_i``", 314, 86
-   "``eel_xu``", "``pred_e2_o``", 1218, -14
-   "``eel_xu``", "``preds_i``", 306, -20
-   "``eel_xu``", "``r_uop_i``", 1252, 74
-   "``eel_xu``", "``w_o``", 2188, -27
-   "``eel_du``", "``abandon_i``", 2179, 81
-   "``eel_du``", "``base_e2_o``", 1201, -70
-   "``eel_du``", "``cmp_e1_o``", 1363, -127
-   "``eel_du``", "``cs_i``", 254, -48
-   "``eel_du``", "``en_e1_i``", 1468, 62
-   "``eel_du``", "``lane_e2_o``", 1376, -29
-   "``eel_du``", "``ld_w_o``", 921, 47
-   "``eel_du``", "``misalign_e1_o``", 416, -68
-   "``eel_du``", "``opnd_i``", 186, 35
-   "``eel_du``", "``pipe_i``", 314, 86
-   "``eel_du``", "``pred_e2_o``", 1191, -14
-   "``eel_du``", "``preds_i``", 306, -20
-   "``eel_du``", "``r_mwr_i``", 1700, 66
-   "``eel_du``", "``r_uop_i``", 1248, 61
-   "``eel_du``", "``req_ok_e1_i``", 2336, 53
-   "``eel_du``", "``stat_w_o``", 1435, 4
-   "``eel_du``", "``wdec_i``", 1756, 60
-   "``eel_flow``", "``cmp_e1_i``", 1133, 47
-   "``eel_flow``", "``dbg_rsp_o``", 825, -26
-   "``eel_flow``", "``dstat_w_i``", 1065, 0
-   "``eel_flow``", "``en_e1_o``", 1077, -61
-   "``eel_flow``", "``evb_o``", 2351, -42
-   "``eel_flow``", "``flow_res_o``", 1745, -64
-   "``eel_flow``", "``hist_i``", 710, 51
-   "``eel_flow``", "``irq_ie_o``", 2273, -38
-   "``eel_flow``", "``irq_park_i``", 467, 85
-   "``eel_flow``", "``loop_upd_o``", 1396, -44
-   "``eel_flow``", "``misalign_e1_i``", 2084, 68
-   "``eel_flow``", "``opnd_i``", 229, 49
-   "``eel_flow``", "``pc_o``", 2166, -34
-   "``eel_flow``", "``pc_wr_data_i``", 1084, 39
-   "``eel_flow``", "``pc_wr_tid_i``", 601, 37
-   "``eel_flow``", "``pc_wr_valid_i``", 588, -1
-   "``eel_flow``", "``pipe_i``", 314, 86
-   "``eel_flow``", "``preds_i``", 306, -20
-   "``eel_flow``", "``r_pkt_i``", 1273, 64
-   "``eel_flow``", "``redirect_o``", 2114, -24
-   "``eel_flow``", "``req_ok_e1_o``", 164, -53
-   "``eel_flow``", "``run_ctl_i``", 162, 38
-   "``eel_flow``", "``run_o``", 2238, -29
-   "``eel_flow``", "``sched_cfg_i``", 179, 13
-   "``eel_flow``", "``sched_wr_data_o``", 998, -35
-   "``eel_flow``", "``sched_wr_valid_o``", 1352, -37
-   "``eel_flow``", "``usr_i``", 702, -30
-   "``eel_flow``", "``vec_issue_i``", 2066, 63
-   "``eel_flow``", "``wdec_o``", 744, -60
-   "``eel_flow``", "``wdec_q_o``", 2290, -26
-   "``eel_ctl``", "``dbg_req_o``", 2226, -24
-   "``eel_ctl``", "``dbg_rsp_i``", 1675, 26
-   "``eel_ctl``", "``irq_req_o``", 2324, -17
-   "``eel_ctl``", "``pc_i``", 334, 34
-   "``eel_ctl``", "``pc_wr_data_o``", 1416, -39
-   "``eel_ctl``", "``pc_wr_tid_o``", 1899, -37
-   "``eel_ctl``", "``pc_wr_valid_o``", 1912, 1
-   "``eel_ctl``", "``perf_empty_i``", 2480, 122
-   "``eel_ctl``", "``perf_issue_i``", 1928, 98
-   "``eel_ctl``", "``perf_issue_tid_i``", 1741, 97
-   "``eel_ctl``", "``perf_macs_commit_i``", 412, 44
-   "``eel_ctl``", "``perf_macs_i``", 1667, 45
-   "``eel_ctl``", "``perf_park_i``", 344, 48
-   "``eel_ctl``", "``run_ctl_o``", 2338, -38
-   "``eel_ctl``", "``sched_cfg_o``", 2321, -13
-   "``eel_ctl``", "``sched_wr_data_i``", 1502, 35
-   "``eel_ctl``", "``sched_wr_valid_i``", 1148, 37
-   "``eel_ctl``", "``state_i``", 267, 56
+   "``eel_fetch``", "``evb_i``", "300 to 1000", "-19 to 44"
+   "``eel_fetch``", "``fetch_en_i``", "300 to 335", "51 to 60"
+   "``eel_fetch``", "``head_pkt_o``", "316 to 1436", "-34 to 12"
+   "``eel_fetch``", "``head_valid_o``", "1317 to 1368", "10 to 51"
+   "``eel_fetch``", "``loop_upd_i``", "473 to 1368", "0 to 44"
+   "``eel_fetch``", "``pop_tid_i``", "1975 to 1984", "84 to 95"
+   "``eel_fetch``", "``pop_valid_i``", "1977", "84"
+   "``eel_fetch``", "``r_pkt_i``", "300 to 1602", "-101 to 56"
+   "``eel_fetch``", "``r_pkt_o``", "300 to 2097", "-124 to 73"
+   "``eel_fetch``", "``redirect_i``", "300 to 1906", "0 to 70"
+   "``eel_fetch``", "``run_i``", "300 to 1469", "-6 to 33"
+   "``eel_fetch``", "``sched_cfg_i``", "300 to 395", "13 to 36"
+   "``eel_fetch``", "``vec_ready_o``", "1741", "-69"
+   "``eel_fetch``", "``vec_sel_i``", "829 to 861", "34 to 53"
+   "``eel_sched``", "``abandon_o``", "300 to 321", "-94 to -81"
+   "``eel_sched``", "``dbg_i``", "300 to 1183", "-14 to 46"
+   "``eel_sched``", "``fetch_en_o``", "2165 to 2200", "-60 to -51"
+   "``eel_sched``", "``head_pkt_i``", "1064 to 2184", "-12 to 34"
+   "``eel_sched``", "``head_valid_i``", "1132 to 1183", "-51 to -10"
+   "``eel_sched``", "``irq_ie_i``", "300", "38 to 46"
+   "``eel_sched``", "``irq_park_o``", "1374 to 2033", "-96 to 13"
+   "``eel_sched``", "``irq_req_i``", "300 to 865", "-35 to 17"
+   "``eel_sched``", "``perf_empty_o``", "300", "-122"
+   "``eel_sched``", "``perf_issue_o``", "572", "-98"
+   "``eel_sched``", "``perf_issue_tid_o``", "726 to 759", "-107 to -97"
+   "``eel_sched``", "``pipe_o``", "709 to 2186", "-103 to 8"
+   "``eel_sched``", "``pop_tid_o``", "516 to 525", "-95 to -84"
+   "``eel_sched``", "``pop_valid_o``", "523", "-84"
+   "``eel_sched``", "``r_pkt_o``", "898 to 2200", "-56 to 101"
+   "``eel_sched``", "``redirect_i``", "300 to 1906", "0 to 70"
+   "``eel_sched``", "``run_ctl_i``", "300 to 812", "-17 to 38"
+   "``eel_sched``", "``sched_cfg_i``", "300 to 395", "13 to 36"
+   "``eel_sched``", "``state_o``", "2200", "-58 to -42"
+   "``eel_sched``", "``vec_issue_o``", "300 to 434", "-100 to -63"
+   "``eel_sched``", "``vec_ready_i``", "759", "69"
+   "``eel_sched``", "``vec_sel_o``", "1639 to 1671", "-53 to -34"
+   "``eel_sched``", "``wdec_i``", "300 to 1000", "-5 to 28"
+   "``eel_regfile``", "``base_e2_i``", "624 to 1301", "0 to 79"
+   "``eel_regfile``", "``cs_o``", "2068 to 2200", "48 to 216"
+   "``eel_regfile``", "``flow_res_i``", "300 to 2200", "-16 to 66"
+   "``eel_regfile``", "``hist_o``", "1579 to 1790", "-51"
+   "``eel_regfile``", "``lane_e2_i``", "358 to 1124", "-21 to 29"
+   "``eel_regfile``", "``ld_w_i``", "322 to 1723", "-91 to -6"
+   "``eel_regfile``", "``opnd_o``", "691 to 2200", "-49 to 47"
+   "``eel_regfile``", "``pipe_i``", "314 to 1791", "-8 to 103"
+   "``eel_regfile``", "``pred_e2_i``", "586 to 1318", "-14 to 14"
+   "``eel_regfile``", "``preds_o``", "1604 to 2200", "16 to 32"
+   "``eel_regfile``", "``r_pkt_i``", "403 to 2200", "-73 to 124"
+   "``eel_regfile``", "``usr_o``", "1000 to 1798", "0 to 30"
+   "``eel_regfile``", "``wdec_i``", "1000 to 2200", "0 to 106"
+   "``eel_regfile``", "``xu_w_i``", "312 to 1842", "-65 to 27"
+   "``eel_xu``", "``cmp_e1_o``", "300 to 1433", "-127 to 0"
+   "``eel_xu``", "``en_e1_i``", "1441", "57"
+   "``eel_xu``", "``hist_i``", "710 to 921", "51"
+   "``eel_xu``", "``lane_e2_o``", "1386 to 2141", "-29 to 21"
+   "``eel_xu``", "``macs_o``", "566 to 833", "-45 to -23"
+   "``eel_xu``", "``opnd_i``", "300 to 1809", "-47 to 49"
+   "``eel_xu``", "``pipe_i``", "314 to 1791", "-8 to 103"
+   "``eel_xu``", "``pred_e2_o``", "1218 to 1910", "-14 to 14"
+   "``eel_xu``", "``preds_i``", "300 to 896", "-32 to -16"
+   "``eel_xu``", "``r_uop_i``", "477 to 2200", "-65 to 123"
+   "``eel_xu``", "``w_o``", "658 to 2188", "-27 to 46"
+   "``eel_du``", "``abandon_i``", "2179 to 2200", "81 to 94"
+   "``eel_du``", "``base_e2_o``", "1000 to 1876", "-79 to 0"
+   "``eel_du``", "``cmp_e1_o``", "300 to 1363", "-130 to 0"
+   "``eel_du``", "``cs_i``", "300 to 432", "-216 to -48"
+   "``eel_du``", "``en_e1_i``", "1468", "62"
+   "``eel_du``", "``lane_e2_o``", "1376 to 2120", "-29 to 0"
+   "``eel_du``", "``ld_w_o``", "808 to 2160", "6 to 91"
+   "``eel_du``", "``misalign_e1_o``", "416", "-68"
+   "``eel_du``", "``opnd_i``", "300 to 1510", "-37 to 35"
+   "``eel_du``", "``pipe_i``", "314 to 1791", "-8 to 103"
+   "``eel_du``", "``pred_e2_o``", "1191 to 1914", "-14 to 12"
+   "``eel_du``", "``preds_i``", "300 to 896", "-32 to -16"
+   "``eel_du``", "``r_mwr_i``", "1700", "66"
+   "``eel_du``", "``r_uop_i``", "517 to 2200", "-73 to 123"
+   "``eel_du``", "``req_ok_e1_i``", "2200", "53"
+   "``eel_du``", "``stat_w_o``", "1200 to 1517", "-9 to 4"
+   "``eel_du``", "``wdec_i``", "1000 to 2200", "0 to 106"
+   "``eel_flow``", "``cmp_e1_i``", "1000 to 2200", "0 to 130"
+   "``eel_flow``", "``dbg_rsp_o``", "825 to 1313", "-51 to -26"
+   "``eel_flow``", "``dstat_w_i``", "926 to 1300", "-4 to 9"
+   "``eel_flow``", "``en_e1_o``", "1032 to 1099", "-62 to -57"
+   "``eel_flow``", "``evb_o``", "1000 to 2200", "-44 to 19"
+   "``eel_flow``", "``flow_res_o``", "300 to 2200", "-66 to 16"
+   "``eel_flow``", "``hist_i``", "710 to 921", "51"
+   "``eel_flow``", "``irq_ie_o``", "2200", "-46 to -38"
+   "``eel_flow``", "``irq_park_i``", "467 to 1126", "-13 to 96"
+   "``eel_flow``", "``loop_upd_o``", "1132 to 2027", "-44 to 0"
+   "``eel_flow``", "``misalign_e1_i``", "2084 to 2143", "68"
+   "``eel_flow``", "``opnd_i``", "300 to 1809", "-47 to 49"
+   "``eel_flow``", "``pc_o``", "2116 to 2200", "-38 to -15"
+   "``eel_flow``", "``pc_wr_data_i``", "1000 to 1372", "0 to 42"
+   "``eel_flow``", "``pc_wr_tid_i``", "601 to 703", "9 to 37"
+   "``eel_flow``", "``pc_wr_valid_i``", "588", "-1"
+   "``eel_flow``", "``pipe_i``", "314 to 1791", "-8 to 103"
+   "``eel_flow``", "``preds_i``", "300 to 896", "-32 to -16"
+   "``eel_flow``", "``r_pkt_i``", "403 to 2200", "-73 to 124"
+   "``eel_flow``", "``redirect_o``", "594 to 2200", "-70 to 0"
+   "``eel_flow``", "``req_ok_e1_o``", "300", "-53"
+   "``eel_flow``", "``run_ctl_i``", "300 to 812", "-17 to 38"
+   "``eel_flow``", "``run_o``", "1031 to 2200", "-33 to 6"
+   "``eel_flow``", "``sched_cfg_i``", "300 to 395", "13 to 36"
+   "``eel_flow``", "``sched_wr_data_o``", "990 to 1000", "-35 to 0"
+   "``eel_flow``", "``sched_wr_valid_o``", "1352", "-37"
+   "``eel_flow``", "``usr_i``", "702 to 1000", "-30 to 0"
+   "``eel_flow``", "``vec_issue_i``", "2066 to 2200", "63 to 100"
+   "``eel_flow``", "``wdec_o``", "300 to 1197", "-106 to 0"
+   "``eel_flow``", "``wdec_q_o``", "1000 to 2200", "-28 to 5"
+   "``eel_ctl``", "``dbg_req_o``", "1317 to 2200", "-46 to 14"
+   "``eel_ctl``", "``dbg_rsp_i``", "1187 to 1675", "26 to 51"
+   "``eel_ctl``", "``irq_req_o``", "1635 to 2200", "-17 to 35"
+   "``eel_ctl``", "``pc_i``", "300 to 384", "15 to 38"
+   "``eel_ctl``", "``pc_wr_data_o``", "1000 to 1416", "-42 to 0"
+   "``eel_ctl``", "``pc_wr_tid_o``", "1797 to 1899", "-37 to -9"
+   "``eel_ctl``", "``pc_wr_valid_o``", "1912", "1"
+   "``eel_ctl``", "``perf_empty_i``", "2200", "122"
+   "``eel_ctl``", "``perf_issue_i``", "1928", "98"
+   "``eel_ctl``", "``perf_issue_tid_i``", "1741 to 1774", "97 to 107"
+   "``eel_ctl``", "``perf_macs_commit_i``", "412", "44"
+   "``eel_ctl``", "``perf_macs_i``", "1667 to 1935", "23 to 45"
+   "``eel_ctl``", "``perf_park_i``", "344", "48"
+   "``eel_ctl``", "``run_ctl_o``", "1688 to 2200", "-38 to 17"
+   "``eel_ctl``", "``sched_cfg_o``", "2105 to 2200", "-36 to -13"
+   "``eel_ctl``", "``sched_wr_data_i``", "1000 to 1510", "0 to 35"
+   "``eel_ctl``", "``sched_wr_valid_i``", "1148", "37"
+   "``eel_ctl``", "``state_i``", "300", "42 to 58"
 
 Report
 ~~~~~~
