@@ -327,6 +327,31 @@ def check_words(image, log_text, words):
     return problems
 
 
+# data memory of the testbench at the end of the run against the image and the store records,
+# so that a write at the ports that differs from its trace record is seen even if nothing
+# loads it again
+def memory_problems(image, log_text, dump):
+    if not dump.exists():
+        return [f"the testbench wrote no memory dump {dump.name}"]
+    seen = {}
+    for row in dump.read_text().splitlines():
+        fields = row.split()
+        if len(fields) != 2 or not all(re.fullmatch(r"[0-9a-f]{8}", field) for field in fields):
+            return [f"unparsed line in {dump.name}: '{row}'"]
+        seen[int(fields[0], 16)] = int(fields[1], 16)
+    expected = {}
+    for address, value in rebuild_memory(image, log_text).items():
+        word = address & ~3
+        expected[word] = expected.get(word, 0) | value << (8 * (address & 3))
+    wrong = [address for address in sorted(set(seen) | set(expected))
+             if seen.get(address, 0) != expected.get(address, 0)]
+    if not wrong:
+        return []
+    first = wrong[0]
+    return [f"memory: {len(wrong)} words differ from the image and the logged stores, first "
+            f"{first:08x} holds {seen.get(first, 0):08x}, expected {expected.get(first, 0):08x}"]
+
+
 ABANDON_RE = re.compile(r"\d+ (?:retry|error) T(\d+) |\d+ T(\d+) ([0-9a-f]{8}) ([CX]) (\S+)")
 
 
@@ -514,7 +539,9 @@ def run_case(case, runs, tb_bin, iss_bin):
         label = config_run.label
         rtl_log = work / f"rtl_{tag}.log"
         timed_log = work / f"rtl_{tag}.tlog"
-        cmd = [str(tb_bin), f"+dir={image}", f"+log={rtl_log}", f"+tlog={timed_log}"]
+        memory_dump = work / f"rtl_{tag}.mem"
+        cmd = [str(tb_bin), f"+dir={image}", f"+log={rtl_log}", f"+tlog={timed_log}",
+               f"+dmem_dump={memory_dump}"]
         cmd += config_run.plusargs()
         cmd.append("+iss_records=" + ",".join(str(len(iss_threads.get(tid, [])))
                                                 for tid in range(4)))
@@ -549,6 +576,7 @@ def run_case(case, runs, tb_bin, iss_bin):
             problems += kernel_check(rtl_log, image)
         if words:
             problems += check_words(image, log_text, words)
+        problems += memory_problems(image, log_text, memory_dump)
         if abandoned:
             problems += abandon_problems(timed_log, abandoned)
         problems += timing_problems(config, config_run, timed_log)

@@ -120,6 +120,34 @@ module tb_dmem
     $display("TB INFO dmem loaded %0d words from %s", words, path);
   endtask
 
+  // final contents, for the comparison with the stores of the commit log
+  string dump_path = "";
+
+  function automatic void dump_words(int fd, logic [31:0] base, int unsigned bytes);
+    logic [31:0] word;
+    for (int unsigned offset = 0; offset < bytes; offset += 4) begin
+      word = peek_word(base + offset);
+      if (word != '0) $fdisplay(fd, "%08h %08h", base + offset, word);
+    end
+  endfunction
+
+  function automatic void dump(string path);
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      tb_error($sformatf("dmem: cannot open %s", path));
+      return;
+    end
+    dump_words(fd, TcmBase, TcmBytes);
+    dump_words(fd, L2Base, L2Bytes);
+    $fclose(fd);
+  endfunction
+
+  initial void'($value$plusargs("dmem_dump=%s", dump_path));
+
+  final begin
+    if (dump_path != "") dump(dump_path);
+  end
+
   // request geometry
 
   function automatic int unsigned size_bytes(mem_size_e size);
