@@ -447,10 +447,16 @@ WRITE_RE = re.compile(r" ([a-z]+\d*)=([0-9a-f]+)(?= )")
 
 
 # registers read through the debug window against the ISS state after the same records
-def debug_problems(output, reference):
+def debug_problems(output, reference, expected):
     rows = [row.split()[2:] for row in output.splitlines() if row.startswith("TB DEBUG ")]
     if not rows:
-        return []
+        return ["debug: the testbench printed no register window"] if expected else []
+    # every register of the window but PC, which is in the first row
+    window = {f"r{n}" for n in range(32)} | {f"c{n}" for n in range(19) if n != 11}
+    printed = {row[1].split("=")[0] for row in rows[1:]}
+    if len(rows[0]) != 3 or not rows[0][1].startswith("records=") or printed != window:
+        return [f"debug: the register window lists {len(printed)} registers, "
+                f"{len(window)} expected"]
     tid = int(output.split("TB DEBUG T", 1)[1].split()[0])
     head = dict(item.split("=") for item in rows[0][1:])
     count = int(head["records"])
@@ -562,7 +568,7 @@ def run_case(case, runs, tb_bin, iss_bin):
                 problems.append(f"ISS replay exited with {code}: {tail(iss_text, 2).strip()}")
             reference = mask_stores(split_threads(replay_log.read_text()), masked, registers) \
                 if replay_log.exists() else {}
-            problems += debug_problems(text, reference)
+            problems += debug_problems(text, reference, "debug" in config)
         problems += compare_logs(reference, rtl_threads, "iss", "rtl")
         if config_run.reset_at:
             on_lock = "+reset_on_lock=1" in config_run.extra
