@@ -320,6 +320,23 @@ module tb_port_checks
     end
   end
 
+  // reads are accepted in odd cycles after reset and writes in even ones, counting the first
+  // cycle after reset as cycle 0
+  logic axi_odd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) axi_odd_q <= 1'b0;
+    else axi_odd_q <= !axi_odd_q;
+  end
+
+  axi_read_ready_odd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arready_i |-> axi_odd_q)
+  else tb_error("ports: AXI arready in an even cycle");
+
+  axi_write_ready_even :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) awready_i || wready_i |-> !axi_odd_q)
+  else tb_error($sformatf("ports: AXI awready=%0b wready=%0b in an odd cycle", awready_i, wready_i));
+
   axi_handshakes_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {awready_i, wready_i, bvalid_i, arready_i, rvalid_i}
