@@ -556,6 +556,9 @@ def run_case(case, runs, tb_bin, iss_bin):
         if not verdict.startswith("TB PASS"):
             results.append((case.stem, label, False, verdict or f"testbench exited with {code}"))
             continue
+        if code != 0:
+            results.append((case.stem, label, False, f"testbench exited with {code} after TB PASS"))
+            continue
         log_text = rtl_log.read_text() if rtl_log.exists() else ""
         rtl_threads = mask_stores(split_threads(log_text), masked, registers)
         reference = iss_threads
@@ -856,7 +859,7 @@ def run_unit(seeds, jobs):
     for seed in seeds:
         code, text = run([str(unit_bin), f"+seed={seed}"], log=logs / f"seed{seed}.out")
         verdict = last_line(text) if code is not None else text
-        passed = any(row.startswith("DMEM UNIT PASS") for row in text.splitlines())
+        passed = code == 0 and any(row.startswith("DMEM UNIT PASS") for row in text.splitlines())
         detail = next((row for row in text.splitlines() if row.startswith("DMEM UNIT")), verdict)
         results.append(("dmem_unit", f"seed={seed}", passed, detail))
     return results
