@@ -220,6 +220,19 @@ def split_threads(text):
     return threads
 
 
+RECORD_RE = re.compile(r"T\d+ [0-9a-f]{8} "
+                       r"(C( [a-z]+\d*=[0-9a-f]+| \[[0-9a-f]{8}\][bhwd]=[0-9a-f]+)* "
+                       r"|X [0-9a-f]{4} )-> [0-9a-f]{8}")
+
+
+def unparsed_lines(text, name):
+    rows = [row for row in text.splitlines()
+            if row.strip() and not RECORD_RE.fullmatch(row.rstrip())]
+    if rows:
+        return [f"{len(rows)} unparsed lines in the {name} log, first '{rows[0]}'"]
+    return []
+
+
 STORE_RE = re.compile(r"\[([0-9a-f]{8})\]([bhwd])=([0-9a-f]+)")
 STORE_BYTES = {"b": 1, "h": 2, "w": 4, "d": 8}
 
@@ -527,9 +540,13 @@ def run_case(case, runs, tb_bin, iss_bin):
                      log=work / "iss.out")
     if code != 0 or not iss_log.exists():
         return [(case.stem, "iss", False, f"ISS failed: {tail(text, 3).strip()}")], []
-    iss_threads = mask_stores(split_threads(iss_log.read_text()), masked, registers)
+    iss_log_text = iss_log.read_text()
+    iss_threads = mask_stores(split_threads(iss_log_text), masked, registers)
     if not iss_threads:
         return [(case.stem, "iss", False, "ISS log is empty")], []
+    problems = unparsed_lines(iss_log_text, "ISS")
+    if problems:
+        return [(case.stem, "iss", False, problems[0])], []
     if config.get("check"):
         problems = kernel_check(iss_log, image)
         results.append((case.stem, f"iss check={config['check']}", not problems,
@@ -562,15 +579,18 @@ def run_case(case, runs, tb_bin, iss_bin):
         log_text = rtl_log.read_text() if rtl_log.exists() else ""
         rtl_threads = mask_stores(split_threads(log_text), masked, registers)
         reference = iss_threads
-        problems = []
+        problems = unparsed_lines(log_text, "testbench")
         if replay:
             replay_log = work / f"iss_{tag}.log"
             code, iss_text = run([str(iss_bin), "--dir", str(image), "--log", str(replay_log),
                                   "--irq-log", str(rtl_log)], log=work / f"iss_{tag}.out")
             if code != 0:
                 problems.append(f"ISS replay exited with {code}: {tail(iss_text, 2).strip()}")
-            reference = mask_stores(split_threads(replay_log.read_text()), masked, registers) \
-                if replay_log.exists() else {}
+            replay_text = replay_log.read_text() if replay_log.exists() else ""
+            reference = mask_stores(split_threads(replay_text), masked, registers)
+            problems += unparsed_lines(replay_text, "ISS replay")
+            if not reference:
+                problems.append("the ISS replay log is empty")
             problems += debug_problems(text, reference, "debug" in config)
         problems += compare_logs(reference, rtl_threads, "iss", "rtl")
         if config_run.reset_at:
