@@ -553,8 +553,9 @@ def run_case(case, runs, tb_bin, iss_bin):
                         "; ".join(problems) or "kernel outputs match"))
 
     # the ISS takes its interrupts and wakes from each testbench log, so these runs are
-    # compared with their own replay and not with each other
+    # compared with their own replay, and runs with interrupts not with each other
     replay = any(key in config for key in ("irq", "ctl", "debug"))
+    comparable = not any(key in config for key in ("irq", "ctl"))
     first_threads = None
     first_label = None
     for config_run in [item for item in runs if item.mode in modes]:
@@ -596,10 +597,10 @@ def run_case(case, runs, tb_bin, iss_bin):
         if config_run.reset_at:
             on_lock = "+reset_on_lock=1" in config_run.extra
             problems = reset_problems(text, on_lock) + problems
-        elif not replay and first_threads is None:
+        elif comparable and first_threads is None:
             first_threads = rtl_threads
             first_label = label
-        elif not replay:
+        elif comparable:
             problems += compare_logs(first_threads, rtl_threads, f"[{first_label}]", "this run")
         if config.get("check"):
             problems += kernel_check(rtl_log, image)
