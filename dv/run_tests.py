@@ -269,6 +269,13 @@ def expected_words(config):
     return words
 
 
+# keys of config.txt that the runner, the testbench or the kernel generator reads, so that a
+# misspelt key fails instead of leaving its check out
+CONFIG_KEYS = {"check", "seed", "mask_store", "mask_reg", "expect_word", "modes", "irq", "ctl",
+               "debug", "debug_write", "expect_abandon", "issue_gap", "progress", "resv",
+               "max_cycles", "vector", "step"}
+
+
 def case_modes(config):
     if "modes" not in config:
         return {0, 1}
@@ -529,6 +536,9 @@ def run_case(case, runs, tb_bin, iss_bin):
         if not (image / name).exists():
             return [(case.stem, "assemble", False, f"assembler wrote no {name}")], []
     config = read_config(image)
+    unknown = sorted(set(config) - CONFIG_KEYS)
+    if unknown:
+        return [(case.stem, "assemble", False, f"unknown config keys {', '.join(unknown)}")], []
     masked = masked_addresses(config)
     registers = masked_registers(config)
     words = expected_words(config)
