@@ -127,6 +127,13 @@ CONTROL_RUNS = [
 ]
 CONTROL_CASES = ("rand_", "four_threads", "loop_threads")
 
+# reads of ID that overlap the writes of the control port
+OVERLAP_RUNS = [
+    Run(0, 81, 5, 5, 0, extra=("+axi_overlap=50",)),
+    Run(1, 82, 5, 5, 0, extra=("+axi_overlap=50",)),
+]
+OVERLAP_CASES = ("a_",)
+
 UNIT_SEEDS_QUICK = [1]
 UNIT_SEEDS_FULL = [1, 2, 3]
 
@@ -604,6 +611,9 @@ def run_case(case, runs, tb_bin, iss_bin):
                 problems.append("the ISS replay log is empty")
             problems += debug_problems(text, reference, "debug" in config)
         problems += compare_logs(reference, rtl_threads, "iss", "rtl")
+        if any(item.startswith("+axi_overlap=") for item in config_run.extra) and \
+                "TB INFO axi read of ID accepted while a write was open" not in text:
+            problems.append("no AXI read overlapped a write")
         if config_run.reset_at:
             on_lock = "+reset_on_lock=1" in config_run.extra
             problems = reset_problems(text, on_lock) + problems
@@ -947,6 +957,8 @@ def case_runs(name, quick, measure_only):
         runs += LOCK_RESET_RUNS
     if any(name.startswith(prefix) for prefix in CONTROL_CASES):
         runs += CONTROL_RUNS
+    if any(name.startswith(prefix) for prefix in OVERLAP_CASES):
+        runs += OVERLAP_RUNS
     if name == RESV_CASE:
         runs += RESV_RUNS
     if name == IRQ_CASE:

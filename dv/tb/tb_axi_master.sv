@@ -36,6 +36,13 @@ module tb_axi_master
   // the next transfer starts without a random delay
   bit no_delay = 0;
 
+  // reads of ID in the background, started at random while a write of the caller is open
+  localparam logic [AxiAddrW-1:0] RegId = 12'h000;
+  int unsigned overlap_pct = 0;
+  bit overlap_seen = 0;
+  bit in_write = 0;
+  bit background_busy = 0;
+
   initial begin
     awvalid_o = 1'b0;
     awaddr_o  = '0;
@@ -71,12 +78,21 @@ module tb_axi_master
                        logic [3:0] strb = 4'hf);
     int unsigned aw_delay = no_delay ? 0 : pick(0, 2);
     int unsigned w_delay = no_delay ? 0 : pick(0, 2);
+
+    no_delay = 0;
+    if (!rst_ni) tb_error($sformatf("axi: write of %03h during reset", addr));
+    in_write = 1;
+    write_open(addr, data, expect_resp, strb, aw_delay, w_delay);
+    in_write = 0;
+  endtask
+
+  task automatic write_open(logic [AxiAddrW-1:0] addr, logic [31:0] data,
+                            logic [1:0] expect_resp, logic [3:0] strb, int unsigned aw_delay,
+                            int unsigned w_delay);
     bit aw_done = 0;
     bit w_done = 0;
     int unsigned waited = 0;
 
-    no_delay = 0;
-    if (!rst_ni) tb_error($sformatf("axi: write of %03h during reset", addr));
     while (!(aw_done && w_done)) begin
       if (!aw_done && waited >= aw_delay) begin
         awvalid_o <= 1'b1;
@@ -143,6 +159,7 @@ module tb_axi_master
     int unsigned waited = 0;
 
     if (!rst_ni) tb_error($sformatf("axi: read of %03h during reset", addr));
+    while (background_busy) @(posedge clk_i);
     if (!no_delay) repeat (pick(0, 2)) @(posedge clk_i);
     no_delay  = 0;
     arvalid_o <= 1'b1;
@@ -190,5 +207,55 @@ module tb_axi_master
                ));
     end
   endtask
+
+  task automatic background_read();
+    int unsigned waited = 0;
+
+    background_busy = 1;
+    arvalid_o <= 1'b1;
+    araddr_o  <= RegId;
+    do begin
+      @(posedge clk_i);
+      waited++;
+    end while (!arready_i && rst_ni && waited <= Timeout);
+    arvalid_o <= 1'b0;
+    if (rst_ni && !arready_i) tb_error("axi: background read of ID not accepted");
+    if (rst_ni && arready_i && in_write && !overlap_seen) begin
+      overlap_seen = 1;
+      $display("TB INFO axi read of ID accepted while a write was open");
+    end
+
+    if (rst_ni && arready_i) begin
+      rready_o <= 1'b1;
+      waited = 0;
+      do begin
+        @(posedge clk_i);
+        waited++;
+      end while (!rvalid_i && rst_ni && waited <= Timeout);
+      rready_o <= 1'b0;
+      if (rst_ni && !rvalid_i) begin
+        tb_error("axi: no read response for the background read of ID");
+      end else if (rst_ni && (rresp_i !== RespOkay || rdata_i !== CoreId)) begin
+        tb_error($sformatf("axi: background read of ID answered %s with %08h",
+                           resp_name(rresp_i), rdata_i));
+      end
+    end
+    if (!rst_ni) begin
+      arvalid_o <= 1'b0;
+      rready_o  <= 1'b0;
+    end
+    background_busy = 0;
+  endtask
+
+  initial begin
+    void'($value$plusargs("axi_overlap=%d", overlap_pct));
+    if (overlap_pct != 0) begin
+      forever begin
+        @(posedge clk_i);
+        #1;
+        if (rst_ni && in_write && !background_busy && chance(overlap_pct)) background_read();
+      end
+    end
+  end
 
 endmodule
