@@ -86,9 +86,8 @@ module tb_axi_master
     in_write = 0;
   endtask
 
-  task automatic write_open(logic [AxiAddrW-1:0] addr, logic [31:0] data,
-                            logic [1:0] expect_resp, logic [3:0] strb, int unsigned aw_delay,
-                            int unsigned w_delay);
+  task automatic write_open(logic [AxiAddrW-1:0] addr, logic [31:0] data, logic [1:0] expect_resp,
+                            logic [3:0] strb, int unsigned aw_delay, int unsigned w_delay);
     bit aw_done = 0;
     bit w_done = 0;
     int unsigned waited = 0;
@@ -236,8 +235,8 @@ module tb_axi_master
       if (rst_ni && !rvalid_i) begin
         tb_error("axi: no read response for the background read of ID");
       end else if (rst_ni && (rresp_i !== RespOkay || rdata_i !== CoreId)) begin
-        tb_error($sformatf("axi: background read of ID answered %s with %08h",
-                           resp_name(rresp_i), rdata_i));
+        tb_error($sformatf(
+                 "axi: background read of ID answered %s with %08h", resp_name(rresp_i), rdata_i));
       end
     end
     if (!rst_ni) begin

@@ -335,7 +335,8 @@ module tb_port_checks
 
   axi_write_ready_even :
   assert property (@(posedge clk_i) disable iff (!rst_ni) awready_i || wready_i |-> !axi_odd_q)
-  else tb_error($sformatf("ports: AXI awready=%0b wready=%0b in an odd cycle", awready_i, wready_i));
+  else
+    tb_error($sformatf("ports: AXI awready=%0b wready=%0b in an odd cycle", awready_i, wready_i));
 
   axi_handshakes_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
