@@ -127,6 +127,13 @@ CONTROL_RUNS = [
 ]
 CONTROL_CASES = ("rand_", "four_threads", "loop_threads")
 
+# reads of ID that overlap the writes of the control port
+OVERLAP_RUNS = [
+    Run(0, 81, 5, 5, 0, extra=("+axi_overlap=50",)),
+    Run(1, 82, 5, 5, 0, extra=("+axi_overlap=50",)),
+]
+OVERLAP_CASES = ("a_",)
+
 UNIT_SEEDS_QUICK = [1]
 UNIT_SEEDS_FULL = [1, 2, 3]
 
@@ -220,6 +227,19 @@ def split_threads(text):
     return threads
 
 
+RECORD_RE = re.compile(r"T\d+ [0-9a-f]{8} "
+                       r"(C( [a-z]+\d*=[0-9a-f]+| \[[0-9a-f]{8}\][bhwd]=[0-9a-f]+)* "
+                       r"|X [0-9a-f]{4} )-> [0-9a-f]{8}")
+
+
+def unparsed_lines(text, name):
+    rows = [row for row in text.splitlines()
+            if row.strip() and not RECORD_RE.fullmatch(row.rstrip())]
+    if rows:
+        return [f"{len(rows)} unparsed lines in the {name} log, first '{rows[0]}'"]
+    return []
+
+
 STORE_RE = re.compile(r"\[([0-9a-f]{8})\]([bhwd])=([0-9a-f]+)")
 STORE_BYTES = {"b": 1, "h": 2, "w": 4, "d": 8}
 
@@ -254,6 +274,13 @@ def expected_words(config):
             address, _, value = item.partition(":")
             words.append((parse_number(address), parse_number(value) & 0xFFFFFFFF))
     return words
+
+
+# keys of config.txt that the runner, the testbench or the kernel generator reads, so that a
+# misspelt key fails instead of leaving its check out
+CONFIG_KEYS = {"check", "seed", "mask_store", "mask_reg", "expect_word", "modes", "irq", "ctl",
+               "debug", "debug_write", "expect_abandon", "issue_gap", "progress", "resv",
+               "max_cycles", "vector", "step", "expect_wakes"}
 
 
 def case_modes(config):
@@ -325,6 +352,31 @@ def check_words(image, log_text, words):
         if seen != value:
             problems.append(f"word {address:08x} is {seen:08x}, expected {value:08x}")
     return problems
+
+
+# data memory of the testbench at the end of the run against the image and the store records,
+# so that a write at the ports that differs from its trace record is seen even if nothing
+# loads it again
+def memory_problems(image, log_text, dump):
+    if not dump.exists():
+        return [f"the testbench wrote no memory dump {dump.name}"]
+    seen = {}
+    for row in dump.read_text().splitlines():
+        fields = row.split()
+        if len(fields) != 2 or not all(re.fullmatch(r"[0-9a-f]{8}", field) for field in fields):
+            return [f"unparsed line in {dump.name}: '{row}'"]
+        seen[int(fields[0], 16)] = int(fields[1], 16)
+    expected = {}
+    for address, value in rebuild_memory(image, log_text).items():
+        word = address & ~3
+        expected[word] = expected.get(word, 0) | value << (8 * (address & 3))
+    wrong = [address for address in sorted(set(seen) | set(expected))
+             if seen.get(address, 0) != expected.get(address, 0)]
+    if not wrong:
+        return []
+    first = wrong[0]
+    return [f"memory: {len(wrong)} words differ from the image and the logged stores, first "
+            f"{first:08x} holds {seen.get(first, 0):08x}, expected {expected.get(first, 0):08x}"]
 
 
 ABANDON_RE = re.compile(r"\d+ (?:retry|error) T(\d+) |\d+ T(\d+) ([0-9a-f]{8}) ([CX]) (\S+)")
@@ -422,10 +474,16 @@ WRITE_RE = re.compile(r" ([a-z]+\d*)=([0-9a-f]+)(?= )")
 
 
 # registers read through the debug window against the ISS state after the same records
-def debug_problems(output, reference):
+def debug_problems(output, reference, expected):
     rows = [row.split()[2:] for row in output.splitlines() if row.startswith("TB DEBUG ")]
     if not rows:
-        return []
+        return ["debug: the testbench printed no register window"] if expected else []
+    # every register of the window but PC, which is in the first row
+    window = {f"r{n}" for n in range(32)} | {f"c{n}" for n in range(19) if n != 11}
+    printed = {row[1].split("=")[0] for row in rows[1:]}
+    if len(rows[0]) != 3 or not rows[0][1].startswith("records=") or printed != window:
+        return [f"debug: the register window lists {len(printed)} registers, "
+                f"{len(window)} expected"]
     tid = int(output.split("TB DEBUG T", 1)[1].split()[0])
     head = dict(item.split("=") for item in rows[0][1:])
     count = int(head["records"])
@@ -501,6 +559,9 @@ def run_case(case, runs, tb_bin, iss_bin):
         if not (image / name).exists():
             return [(case.stem, "assemble", False, f"assembler wrote no {name}")], []
     config = read_config(image)
+    unknown = sorted(set(config) - CONFIG_KEYS)
+    if unknown:
+        return [(case.stem, "assemble", False, f"unknown config keys {', '.join(unknown)}")], []
     masked = masked_addresses(config)
     registers = masked_registers(config)
     words = expected_words(config)
@@ -512,17 +573,22 @@ def run_case(case, runs, tb_bin, iss_bin):
                      log=work / "iss.out")
     if code != 0 or not iss_log.exists():
         return [(case.stem, "iss", False, f"ISS failed: {tail(text, 3).strip()}")], []
-    iss_threads = mask_stores(split_threads(iss_log.read_text()), masked, registers)
+    iss_log_text = iss_log.read_text()
+    iss_threads = mask_stores(split_threads(iss_log_text), masked, registers)
     if not iss_threads:
         return [(case.stem, "iss", False, "ISS log is empty")], []
+    problems = unparsed_lines(iss_log_text, "ISS")
+    if problems:
+        return [(case.stem, "iss", False, problems[0])], []
     if config.get("check"):
         problems = kernel_check(iss_log, image)
         results.append((case.stem, f"iss check={config['check']}", not problems,
                         "; ".join(problems) or "kernel outputs match"))
 
     # the ISS takes its interrupts and wakes from each testbench log, so these runs are
-    # compared with their own replay and not with each other
+    # compared with their own replay, and runs with interrupts not with each other
     replay = any(key in config for key in ("irq", "ctl", "debug"))
+    comparable = not any(key in config for key in ("irq", "ctl"))
     first_threads = None
     first_label = None
     for config_run in [item for item in runs if item.mode in modes]:
@@ -531,7 +597,9 @@ def run_case(case, runs, tb_bin, iss_bin):
         rtl_log = work / f"rtl_{tag}.log"
         timed_log = work / f"rtl_{tag}.tlog"
         line_log = work / f"rtl_{tag}.irq"
-        cmd = [str(tb_bin), f"+dir={image}", f"+log={rtl_log}", f"+tlog={timed_log}"]
+        memory_dump = work / f"rtl_{tag}.mem"
+        cmd = [str(tb_bin), f"+dir={image}", f"+log={rtl_log}", f"+tlog={timed_log}",
+               f"+dmem_dump={memory_dump}"]
         if replay:
             cmd.append(f"+irq_log={line_log}")
         cmd += config_run.plusargs()
@@ -542,10 +610,13 @@ def run_case(case, runs, tb_bin, iss_bin):
         if not verdict.startswith("TB PASS"):
             results.append((case.stem, label, False, verdict or f"testbench exited with {code}"))
             continue
+        if code != 0:
+            results.append((case.stem, label, False, f"testbench exited with {code} after TB PASS"))
+            continue
         log_text = rtl_log.read_text() if rtl_log.exists() else ""
         rtl_threads = mask_stores(split_threads(log_text), masked, registers)
         reference = iss_threads
-        problems = []
+        problems = unparsed_lines(log_text, "testbench")
         if replay:
             replay_log = work / f"iss_{tag}.log"
             # the timed log gives the cycles that the line record is matched against
@@ -558,22 +629,29 @@ def run_case(case, runs, tb_bin, iss_bin):
                 problems.append(f"ISS replay exited with {code}: {tail(iss_text, 2).strip()}")
             elif config.get("expect_wakes"):
                 problems += wake_problems(config["expect_wakes"], iss_text)
-            reference = mask_stores(split_threads(replay_log.read_text()), masked, registers) \
-                if replay_log.exists() else {}
-            problems += debug_problems(text, reference)
+            replay_text = replay_log.read_text() if replay_log.exists() else ""
+            reference = mask_stores(split_threads(replay_text), masked, registers)
+            problems += unparsed_lines(replay_text, "ISS replay")
+            if not reference:
+                problems.append("the ISS replay log is empty")
+            problems += debug_problems(text, reference, "debug" in config)
         problems += compare_logs(reference, rtl_threads, "iss", "rtl")
+        if any(item.startswith("+axi_overlap=") for item in config_run.extra) and \
+                "TB INFO axi read of ID accepted while a write was open" not in text:
+            problems.append("no AXI read overlapped a write")
         if config_run.reset_at:
             on_lock = "+reset_on_lock=1" in config_run.extra
             problems = reset_problems(text, on_lock) + problems
-        elif not replay and first_threads is None:
+        elif comparable and first_threads is None:
             first_threads = rtl_threads
             first_label = label
-        elif not replay:
+        elif comparable:
             problems += compare_logs(first_threads, rtl_threads, f"[{first_label}]", "this run")
         if config.get("check"):
             problems += kernel_check(rtl_log, image)
         if words:
             problems += check_words(image, log_text, words)
+        problems += memory_problems(image, log_text, memory_dump)
         if abandoned:
             problems += abandon_problems(timed_log, abandoned)
         problems += timing_problems(config, config_run, timed_log)
@@ -847,7 +925,7 @@ def run_unit(seeds, jobs):
     for seed in seeds:
         code, text = run([str(unit_bin), f"+seed={seed}"], log=logs / f"seed{seed}.out")
         verdict = last_line(text) if code is not None else text
-        passed = any(row.startswith("DMEM UNIT PASS") for row in text.splitlines())
+        passed = code == 0 and any(row.startswith("DMEM UNIT PASS") for row in text.splitlines())
         detail = next((row for row in text.splitlines() if row.startswith("DMEM UNIT")), verdict)
         results.append(("dmem_unit", f"seed={seed}", passed, detail))
     return results
@@ -904,6 +982,8 @@ def case_runs(name, quick, measure_only):
         runs += LOCK_RESET_RUNS
     if any(name.startswith(prefix) for prefix in CONTROL_CASES):
         runs += CONTROL_RUNS
+    if any(name.startswith(prefix) for prefix in OVERLAP_CASES):
+        runs += OVERLAP_RUNS
     if name == RESV_CASE:
         runs += RESV_RUNS
     if name == IRQ_CASE:
