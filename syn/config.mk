@@ -44,9 +44,18 @@ EEL_LAYOUT_PARAMS_eel_fetch = NUM_THREADS 4
 EEL_LAYOUT_PARAMS_eel_sched = NUM_THREADS 4
 EEL_LAYOUT_PARAMS_eel_flow = NUM_THREADS 4
 EEL_LAYOUT_PARAMS_eel_ctl = NUM_THREADS 4
+
+# Units with more ports than the die edge holds at the default two tracks
+# apart place their pins one track apart.
+EEL_LAYOUT_PINS_eel_sched = -min_distance 1 -min_distance_in_tracks
+EEL_LAYOUT_PINS_eel_flow = -min_distance 1 -min_distance_in_tracks
+EEL_LAYOUT_PINS_eel_fetch = -min_distance 1 -min_distance_in_tracks
+EEL_LAYOUT_PINS_eel_regfile = -min_distance 1 -min_distance_in_tracks
+
 ifeq ($(EEL_LAYOUT),1)
 export EEL_LAYOUT
 EEL_PARAMS := $(EEL_LAYOUT_PARAMS_$(EEL_TOP))
+export PLACE_PINS_ARGS = $(EEL_LAYOUT_PINS_$(EEL_TOP))
 
 # Timing repair aims 20 ps past zero, because detailed routing and the
 # extracted parasitics take some slack back after the last repair.
