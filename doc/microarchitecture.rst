@@ -306,15 +306,18 @@ decoder, of which it uses only the operand and summary outputs.
      - The instruction word, or the 14-bit subinstruction in bits 13:0.
    * - ``slot[s].a``, ``b``, ``c``
      - Register read operands, as defined for ``uop_t``.
-   * - ``pc``, ``seq_pc``, ``next_pc``, ``loop_end``, ``loop_back``
+   * - ``header.pc``, ``seq_pc``, ``next_pc``, ``loop_end``, ``loop_back``
      - Addresses and loop prediction of the packet.
-   * - ``illegal``, ``fetch_err``
+   * - ``header.illegal``, ``fetch_err``
      - Fault of the packet. A faulting packet has no valid slot and an empty
        summary.
-   * - ``rd_mask`` to ``is_trap``
-     - Scheduling summary, with the meanings it has in ``pkt_t``.
-   * - ``mwr``, ``dbg``, ``irq`` and the ``dbg_`` fields
+   * - ``summary.rd_mask`` to ``summary.is_trap``
+     - Scheduling summary.
+   * - ``header.mwr``, ``dbg``, ``irq`` and the ``dbg_`` fields
      - Set only in micro-ops made by ``eel_sched``.
+
+``pkt_t`` carries the same header (``pkt_header_t``) and summary
+(``pkt_summary_t``).
 
 A queue entry does not store ``seq_pc`` and ``next_pc``. The head packet's
 ``seq_pc`` is formed from its ``pc`` and word count, and its ``next_pc`` is the
@@ -343,7 +346,7 @@ turns it into the ``pkt_t`` that ``eel_regfile``, both ``eel_xu``, both
 beside the register read. Four slot decoders produce the operation,
 immediates, addressing mode and condition of each slot. The read operands
 are passed through unchanged, so the register read selects come from the
-R-stage register. The header and summary are passed through as well.
+R-stage register. The ``header`` and ``summary`` are passed through as well.
 
 The micro-ops made by ``eel_sched`` are decoded as follows.
 
@@ -703,9 +706,9 @@ Interrupts and debug access
 
 ``eel_ctl`` registers the sampled lines in cycle 0 and the routed request of
 each thread (``irq_req_o``, a valid bit and the line) in cycle 1. ``eel_sched``
-then holds the thread's issue and sends an entry micro-op (``ppkt_t.irq``,
-with the line in ``slot[0].word[4:0]``, which the R decoder places in
-``uop[0].imm[4:0]``) down the pipe behind the thread's older
+then holds the thread's issue and sends an entry micro-op
+(``ppkt_t.header.irq``, with the line in ``slot[0].word[4:0]``, which the R
+decoder places in ``uop[0].imm[4:0]``) down the pipe behind the thread's older
 packets. The micro-op takes a turn of any thread but the reserved one, and
 the reserved thread sends it only in its own turn or the turn after. It waits
 while a memop first pass still owes its write micro-op. A parked thread, or a
@@ -802,10 +805,10 @@ in an own turn no later than cycle 1, so it passes W by cycle 6, its decision
 is seen at 7, and the next own turn falls in cycle 9 at the latest. ``IrqLatency`` in ``eel_sched`` checks
 the 12-cycle bound.
 
-A debug access of a halted thread is a micro-op with ``ppkt_t.dbg`` set, which
-``eel_sched`` issues in the thread's turn from ``dbg_req_o`` of ``eel_ctl``. It
-carries ``dbg_write``, ``dbg_cr`` and ``dbg_num``, the write data in
-``slot[0].word`` and, for a read, the read operand in ``slot[0].a``.
+A debug access of a halted thread is a micro-op with ``ppkt_t.header.dbg`` set,
+which ``eel_sched`` issues in the thread's turn from ``dbg_req_o`` of
+``eel_ctl``. It carries ``dbg_write``, ``dbg_cr`` and ``dbg_num``, the write
+data in ``slot[0].word`` and, for a read, the read operand in ``slot[0].a``.
 ``eel_sched`` sets the scoreboard masks, and the R decoder builds the
 micro-op below.
 ``eel_flow`` answers with ``dbg_rsp_o`` when it commits. The micro-op changes

@@ -154,9 +154,9 @@ module eel_flow_fv
       e3_fault_q <= '0;
       w_fault_q  <= '0;
     end else begin
-      e1_pkt_q.fetch_err <= r_pkt_i.fetch_err;
-      e1_pkt_q.illegal   <= r_pkt_i.illegal;
-      e1_pkt_q.trap      <= r_pkt_i.is_trap;
+      e1_pkt_q.fetch_err <= r_pkt_i.header.fetch_err;
+      e1_pkt_q.illegal   <= r_pkt_i.header.illegal;
+      e1_pkt_q.trap      <= r_pkt_i.summary.is_trap;
       e1_pkt_q.misalign  <= 1'b0;
       e2_fault_q         <= e1_fault;
       e3_fault_q         <= e2_fault_q;

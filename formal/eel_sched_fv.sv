@@ -91,7 +91,7 @@ module eel_sched_fv
   // only the scheduler makes write, entry and debug micro-ops
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
-      assume (!head_pkt_i[t].mwr && !head_pkt_i[t].irq && !head_pkt_i[t].dbg);
+      assume (!head_pkt_i[t].header.mwr && !head_pkt_i[t].header.irq && !head_pkt_i[t].header.dbg);
     end
   end
 
@@ -150,17 +150,17 @@ module eel_sched_fv
     entry.valid     = u_dut.valid_q[StR];
     entry.tid       = u_dut.tid_q[StR];
     entry.cycle     = cycle_q - 1'b1;
-    entry.is_wait   = r_pkt.is_wait;
-    entry.mwr       = r_pkt.mwr;
-    entry.irq       = r_pkt.irq;
-    entry.dbg       = r_pkt.dbg;
-    entry.wr_short  = r_pkt.wr_short;
-    entry.wr_long   = r_pkt.wr_long;
-    entry.pwr_short = r_pkt.pwr_short;
-    entry.pwr_long  = r_pkt.pwr_long;
-    entry.usr_wr    = r_pkt.usr_wr;
-    entry.hist_wr   = r_pkt.hist_wr;
-    entry.cr_wr     = r_pkt.cr_wr;
+    entry.is_wait   = r_pkt.summary.is_wait;
+    entry.mwr       = r_pkt.header.mwr;
+    entry.irq       = r_pkt.header.irq;
+    entry.dbg       = r_pkt.header.dbg;
+    entry.wr_short  = r_pkt.summary.wr_short;
+    entry.wr_long   = r_pkt.summary.wr_long;
+    entry.pwr_short = r_pkt.summary.pwr_short;
+    entry.pwr_long  = r_pkt.summary.pwr_long;
+    entry.usr_wr    = r_pkt.summary.usr_wr;
+    entry.hist_wr   = r_pkt.summary.hist_wr;
+    entry.cr_wr     = r_pkt.summary.cr_wr;
   end
 
   // shadow pipeline
@@ -254,13 +254,13 @@ module eel_sched_fv
     for (int s = StE1; s < NumStages; s++) begin
       older[s]    = entry.valid && shadow[s].valid && shadow[s].tid == entry.tid;
       distance[s] = entry.cycle - shadow[s].cycle;
-      near_hit[s] = |(r_pkt.rd_mask & shadow[s].wr_short) ||
-                    |(r_pkt.prd_mask & shadow[s].pwr_short);
-      far_hit[s]  = |(r_pkt.rd_mask & shadow[s].wr_long) ||
-                    |(r_pkt.prd_mask & shadow[s].pwr_long) ||
-                    (r_pkt.usr_rd && shadow[s].usr_wr) ||
-                    (r_pkt.hist_rd && shadow[s].hist_wr) ||
-                    (r_pkt.cr_rd && shadow[s].cr_wr);
+      near_hit[s] = |(r_pkt.summary.rd_mask & shadow[s].wr_short) ||
+                    |(r_pkt.summary.prd_mask & shadow[s].pwr_short);
+      far_hit[s]  = |(r_pkt.summary.rd_mask & shadow[s].wr_long) ||
+                    |(r_pkt.summary.prd_mask & shadow[s].pwr_long) ||
+                    (r_pkt.summary.usr_rd && shadow[s].usr_wr) ||
+                    (r_pkt.summary.hist_rd && shadow[s].hist_wr) ||
+                    (r_pkt.summary.cr_rd && shadow[s].cr_wr);
     end
     older[StR]    = 1'b0;
     distance[StR] = '0;
@@ -274,8 +274,8 @@ module eel_sched_fv
         assert (!(older[s] && near_hit[s]) || distance[s] >= cycle_t'(2));
         assert (!(older[s] && far_hit[s]) || distance[s] >= cycle_t'(4));
         // a store leaves in E2 only after every older packet has passed W
-        assert (!(older[s] && (r_pkt.has_store || r_pkt.has_memop) && !r_pkt.mwr) ||
-                distance[s] >= cycle_t'(3));
+        assert (!(older[s] && (r_pkt.summary.has_store || r_pkt.summary.has_memop) &&
+                  !r_pkt.header.mwr) || distance[s] >= cycle_t'(3));
       end
     end
   end

@@ -212,7 +212,7 @@ module eel_core
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .r_uop_i(r_pkt.uop[SlotD0+p]),
-      .r_mwr_i(r_pkt.mwr),
+      .r_mwr_i(r_pkt.header.mwr),
       .pipe_i(pipe),
       .opnd_i(opnd[SlotD0+p]),
       .preds_i(preds),

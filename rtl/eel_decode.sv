@@ -15,7 +15,7 @@ module eel_decode
   // the slot words hold data, not instructions, in a debug or entry micro-op
   logic op_pkt;
 
-  assign op_pkt = pkt_i.dbg || pkt_i.irq;
+  assign op_pkt = pkt_i.header.dbg || pkt_i.header.irq;
 
   uop_t [NumSlots-1:0] slot_uop;
 
@@ -107,24 +107,24 @@ module eel_decode
   // packet
   always_comb begin
     pkt_o = '0;
-    pkt_o.pc = pkt_i.pc;
-    pkt_o.seq_pc = pkt_i.seq_pc;
-    pkt_o.next_pc = pkt_i.next_pc;
-    pkt_o.loop_end = pkt_i.loop_end;
-    pkt_o.loop_back = pkt_i.loop_back;
-    pkt_o.fetch_err = pkt_i.fetch_err;
-    pkt_o.illegal = pkt_i.illegal;
-    pkt_o.mwr = pkt_i.mwr;
-    pkt_o.dbg = pkt_i.dbg;
-    pkt_o.irq = pkt_i.irq;
+    pkt_o.header.pc = pkt_i.header.pc;
+    pkt_o.header.seq_pc = pkt_i.header.seq_pc;
+    pkt_o.header.next_pc = pkt_i.header.next_pc;
+    pkt_o.header.loop_end = pkt_i.header.loop_end;
+    pkt_o.header.loop_back = pkt_i.header.loop_back;
+    pkt_o.header.fetch_err = pkt_i.header.fetch_err;
+    pkt_o.header.illegal = pkt_i.header.illegal;
+    pkt_o.header.mwr = pkt_i.header.mwr;
+    pkt_o.header.dbg = pkt_i.header.dbg;
+    pkt_o.header.irq = pkt_i.header.irq;
 
     for (int s = 0; s < NumSlots; s++) begin
       pkt_o.uop[s] = slot_uop[s];
     end
-    if (pkt_i.dbg) begin
+    if (pkt_i.header.dbg) begin
       pkt_o.uop[SlotX0] = dbg_uop;
     end
-    if (pkt_i.irq) begin
+    if (pkt_i.header.irq) begin
       pkt_o.uop[SlotX0].imm[IrqLineW-1:0] = pkt_i.slot[SlotX0].word[IrqLineW-1:0];
     end
 
@@ -135,34 +135,34 @@ module eel_decode
       pkt_o.uop[s].c = pkt_i.slot[s].c;
     end
 
-    pkt_o.rd_mask = pkt_i.rd_mask;
-    pkt_o.wr_short = pkt_i.wr_short;
-    pkt_o.wr_long = pkt_i.wr_long;
-    pkt_o.prd_mask = pkt_i.prd_mask;
-    pkt_o.pwr_short = pkt_i.pwr_short;
-    pkt_o.pwr_long = pkt_i.pwr_long;
-    pkt_o.usr_rd = pkt_i.usr_rd;
-    pkt_o.usr_wr = pkt_i.usr_wr;
-    pkt_o.hist_rd = pkt_i.hist_rd;
-    pkt_o.hist_wr = pkt_i.hist_wr;
-    pkt_o.cr_rd = pkt_i.cr_rd;
-    pkt_o.cr_wr = pkt_i.cr_wr;
-    pkt_o.has_mem = pkt_i.has_mem;
-    pkt_o.has_store = pkt_i.has_store;
-    pkt_o.has_memop = pkt_i.has_memop;
-    pkt_o.has_flow = pkt_i.has_flow;
-    pkt_o.flow_slot = pkt_i.flow_slot;
-    pkt_o.is_wait = pkt_i.is_wait;
-    pkt_o.is_trap = pkt_i.is_trap;
+    pkt_o.summary.rd_mask = pkt_i.summary.rd_mask;
+    pkt_o.summary.wr_short = pkt_i.summary.wr_short;
+    pkt_o.summary.wr_long = pkt_i.summary.wr_long;
+    pkt_o.summary.prd_mask = pkt_i.summary.prd_mask;
+    pkt_o.summary.pwr_short = pkt_i.summary.pwr_short;
+    pkt_o.summary.pwr_long = pkt_i.summary.pwr_long;
+    pkt_o.summary.usr_rd = pkt_i.summary.usr_rd;
+    pkt_o.summary.usr_wr = pkt_i.summary.usr_wr;
+    pkt_o.summary.hist_rd = pkt_i.summary.hist_rd;
+    pkt_o.summary.hist_wr = pkt_i.summary.hist_wr;
+    pkt_o.summary.cr_rd = pkt_i.summary.cr_rd;
+    pkt_o.summary.cr_wr = pkt_i.summary.cr_wr;
+    pkt_o.summary.has_mem = pkt_i.summary.has_mem;
+    pkt_o.summary.has_store = pkt_i.summary.has_store;
+    pkt_o.summary.has_memop = pkt_i.summary.has_memop;
+    pkt_o.summary.has_flow = pkt_i.summary.has_flow;
+    pkt_o.summary.flow_slot = pkt_i.summary.flow_slot;
+    pkt_o.summary.is_wait = pkt_i.summary.is_wait;
+    pkt_o.summary.is_trap = pkt_i.summary.is_trap;
   end
 
-  `EEL_ASSERT(DecOneOp, !(pkt_i.dbg && pkt_i.irq))
+  `EEL_ASSERT(DecOneOp, !(pkt_i.header.dbg && pkt_i.header.irq))
   `EEL_ASSERT(
       DecOpNoSlots,
       op_pkt |-> pkt_i.slot[0].valid == 1'b0 && pkt_i.slot[1].valid == 1'b0 && pkt_i.slot[2].valid == 1'b0 && pkt_i.slot[3].valid == 1'b0)
   `EEL_ASSERT(
       DecFaultNoSlots,
-      pkt_i.illegal || pkt_i.fetch_err |-> pkt_i.slot[0].valid == 1'b0 && pkt_i.slot[1].valid == 1'b0 && pkt_i.slot[2].valid == 1'b0 && pkt_i.slot[3].valid == 1'b0)
+      pkt_i.header.illegal || pkt_i.header.fetch_err |-> pkt_i.slot[0].valid == 1'b0 && pkt_i.slot[1].valid == 1'b0 && pkt_i.slot[2].valid == 1'b0 && pkt_i.slot[3].valid == 1'b0)
   `EEL_ASSERT(DecMemSlots, pkt_o.uop[SlotX0].cls != UC_MEM && pkt_o.uop[SlotX1].cls != UC_MEM)
   `EEL_ASSERT(DecXuSlots, pkt_o.uop[SlotD0].cls != UC_XU && pkt_o.uop[SlotD1].cls != UC_XU)
 

@@ -364,7 +364,7 @@ module eel_fetch
       vec_next_q <= '0;
     end else begin
       vec_pop_q <= vec_pop;
-      if (vec_pop != '0) vec_next_q <= vb_pkt_q.next_pc[31:2];
+      if (vec_pop != '0) vec_next_q <= vb_pkt_q.header.next_pc[31:2];
     end
   end
 
@@ -376,8 +376,8 @@ module eel_fetch
 
   always_comb begin
     queue_pkt = dec_pkt;
-    queue_pkt.seq_pc = '0;
-    queue_pkt.next_pc = '0;
+    queue_pkt.header.seq_pc = '0;
+    queue_pkt.header.next_pc = '0;
   end
 
   for (genvar t = 0; t < MaxThreads; t++) begin : g_buf
@@ -447,15 +447,15 @@ module eel_fetch
 
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
-      if (next_v_q[t]) follow_pc[t] = next_q[t].pc;
+      if (next_v_q[t]) follow_pc[t] = next_q[t].header.pc;
       else if (s2_valid_q && !s2_vec_q && s2_tid_q == tid_t'(t)) follow_pc[t] = s2_pc_q;
       else follow_pc[t] = t_pc[t];
 
       head_valid_o[t] = vec_sel_i[t] ? vec_ready_o && vb_tid_q == tid_t'(t) :
                                        head_v_q[t] && !vec_pop_q[t];
       head_pkt_o[t] = head_q[t];
-      head_pkt_o[t].seq_pc = head_q[t].pc + {27'd0, head_words_q[t], 2'b00};
-      head_pkt_o[t].next_pc = {follow_pc[t][31:2], head_low_q[t]};
+      head_pkt_o[t].header.seq_pc = head_q[t].header.pc + {27'd0, head_words_q[t], 2'b00};
+      head_pkt_o[t].header.next_pc = {follow_pc[t][31:2], head_low_q[t]};
       if (vec_sel_i[t]) head_pkt_o[t] = vb_pkt_q;
     end
   end
@@ -500,8 +500,8 @@ module eel_fetch
     return loop_end == '0 && !(has_flow && (op == FL_LOOP || (op == FL_TFRCR && cr <= CR_LC1)));
   endfunction
 
-  assign vb_flow_op = dec_pkt.slot[dec_pkt.flow_slot].word[25:22];
-  assign vb_flow_cr = dec_pkt.slot[dec_pkt.flow_slot].word[21:17];
+  assign vb_flow_op = dec_pkt.slot[dec_pkt.summary.flow_slot].word[25:22];
+  assign vb_flow_cr = dec_pkt.slot[dec_pkt.summary.flow_slot].word[21:17];
 
   // vector buffer
   logic [31:0] vb_target;
@@ -541,7 +541,7 @@ module eel_fetch
       end
       if (s2_valid_q && s2_vec_q) begin
         vb_v_q      <= 1'b1;
-        vb_usable_q <= loop_free(dec_pkt.loop_end, dec_pkt.has_flow,
+        vb_usable_q <= loop_free(dec_pkt.header.loop_end, dec_pkt.summary.has_flow,
                                  flow_op_e'(vb_flow_op), vb_flow_cr);
         vb_pkt_q    <= dec_pkt;
       end else if (vec_pop != '0) begin

@@ -98,24 +98,25 @@ module eel_flow
   flow_pkt_t  r_pkt;
   flow_cond_t r_cond;
 
-  assign r_flow_uop = r_pkt_i.uop[r_pkt_i.flow_slot];
+  assign r_flow_uop = r_pkt_i.uop[r_pkt_i.summary.flow_slot];
 
   always_comb begin
-    r_pkt.pc = r_pkt_i.pc;
-    r_pkt.seq_pc = r_pkt_i.seq_pc;
-    r_pkt.next_pc = r_pkt_i.next_pc;
-    r_pkt.offset_pc = r_pkt_i.dbg || r_pkt_i.irq ? r_flow_uop.imm : r_pkt_i.pc + r_flow_uop.imm;
-    r_pkt.loop_end = r_pkt_i.loop_end;
-    r_pkt.fetch_err = r_pkt_i.fetch_err;
-    r_pkt.illegal = r_pkt_i.illegal;
-    r_pkt.is_trap = r_pkt_i.is_trap;
-    r_pkt.is_wait = r_pkt_i.is_wait;
-    r_pkt.mwr = r_pkt_i.mwr;
-    r_pkt.dbg = r_pkt_i.dbg;
-    r_pkt.irq = r_pkt_i.irq;
-    r_pkt.memop = r_pkt_i.has_memop;
-    r_pkt.has_flow = r_pkt_i.has_flow && r_flow_uop.cls == UC_FLOW;
-    r_pkt.flow_slot = r_pkt_i.flow_slot;
+    r_pkt.pc = r_pkt_i.header.pc;
+    r_pkt.seq_pc = r_pkt_i.header.seq_pc;
+    r_pkt.next_pc = r_pkt_i.header.next_pc;
+    r_pkt.offset_pc = r_pkt_i.header.dbg || r_pkt_i.header.irq ? r_flow_uop.imm :
+                      r_pkt_i.header.pc + r_flow_uop.imm;
+    r_pkt.loop_end = r_pkt_i.header.loop_end;
+    r_pkt.fetch_err = r_pkt_i.header.fetch_err;
+    r_pkt.illegal = r_pkt_i.header.illegal;
+    r_pkt.is_trap = r_pkt_i.summary.is_trap;
+    r_pkt.is_wait = r_pkt_i.summary.is_wait;
+    r_pkt.mwr = r_pkt_i.header.mwr;
+    r_pkt.dbg = r_pkt_i.header.dbg;
+    r_pkt.irq = r_pkt_i.header.irq;
+    r_pkt.memop = r_pkt_i.summary.has_memop;
+    r_pkt.has_flow = r_pkt_i.summary.has_flow && r_flow_uop.cls == UC_FLOW;
+    r_pkt.flow_slot = r_pkt_i.summary.flow_slot;
     r_pkt.fl = r_flow_uop.fl;
     r_pkt.b_imm = r_flow_uop.b_imm;
     r_pkt.d = r_flow_uop.d;
@@ -637,7 +638,7 @@ module eel_flow
       fault_e3_q <= 1'b0;
       fault_w_q  <= 1'b0;
     end else begin
-      fault_r_q  <= r_pkt_i.fetch_err || r_pkt_i.illegal || r_pkt_i.is_trap;
+      fault_r_q  <= r_pkt_i.header.fetch_err || r_pkt_i.header.illegal || r_pkt_i.summary.is_trap;
       fault_e2_q <= fault_e1;
       fault_e3_q <= fault_e2_q;
       fault_w_q  <= fault_e3_q;

@@ -261,7 +261,7 @@ package eel_pkg;
     flow_uop_t  fl;
   } uop_t;
 
-  // decoded packet
+  // packet header, common to pkt_t and ppkt_t
   typedef struct packed {
     logic [31:0] pc;
     logic [31:0] seq_pc;
@@ -273,26 +273,36 @@ package eel_pkg;
     logic        mwr;
     logic        dbg;
     logic        irq;
-    uop_t [NumSlots-1:0] uop;
-    reg_mask_t   rd_mask;
-    reg_mask_t   wr_short;
-    reg_mask_t   wr_long;
+  } pkt_header_t;
+
+  // scheduling summary, common to pkt_t and ppkt_t
+  typedef struct packed {
+    reg_mask_t           rd_mask;
+    reg_mask_t           wr_short;
+    reg_mask_t           wr_long;
     logic [NumPreds-1:0] prd_mask;
     logic [NumPreds-1:0] pwr_short;
     logic [NumPreds-1:0] pwr_long;
-    logic        usr_rd;
-    logic        usr_wr;
-    logic        hist_rd;
-    logic        hist_wr;
-    logic        cr_rd;
-    logic        cr_wr;
-    logic        has_mem;
-    logic        has_store;
-    logic        has_memop;
-    logic        has_flow;
-    logic [1:0]  flow_slot;
-    logic        is_wait;
-    logic        is_trap;
+    logic                usr_rd;
+    logic                usr_wr;
+    logic                hist_rd;
+    logic                hist_wr;
+    logic                cr_rd;
+    logic                cr_wr;
+    logic                has_mem;
+    logic                has_store;
+    logic                has_memop;
+    logic                has_flow;
+    logic [1:0]          flow_slot;
+    logic                is_wait;
+    logic                is_trap;
+  } pkt_summary_t;
+
+  // decoded packet
+  typedef struct packed {
+    pkt_header_t         header;
+    uop_t [NumSlots-1:0] uop;
+    pkt_summary_t        summary;
   } pkt_t;
 
   // one slot of a pre-decoded packet: the slot's word and its register-file
@@ -309,39 +319,12 @@ package eel_pkg;
   // pre-decoded packet, as queued by eel_fetch and issued by eel_sched; the
   // opcode decode into pkt_t runs in R
   typedef struct packed {
-    logic [31:0] pc;
-    logic [31:0] seq_pc;
-    logic [31:0] next_pc;
-    logic [1:0]  loop_end;
-    logic [1:0]  loop_back;
-    logic        fetch_err;
-    logic        illegal;
-    logic        mwr;
-    logic        dbg;
-    logic        irq;
-    logic        dbg_write;
-    logic        dbg_cr;
-    logic [4:0]  dbg_num;
+    pkt_header_t           header;
+    logic                  dbg_write;
+    logic                  dbg_cr;
+    logic [4:0]            dbg_num;
     pslot_t [NumSlots-1:0] slot;
-    reg_mask_t   rd_mask;
-    reg_mask_t   wr_short;
-    reg_mask_t   wr_long;
-    logic [NumPreds-1:0] prd_mask;
-    logic [NumPreds-1:0] pwr_short;
-    logic [NumPreds-1:0] pwr_long;
-    logic        usr_rd;
-    logic        usr_wr;
-    logic        hist_rd;
-    logic        hist_wr;
-    logic        cr_rd;
-    logic        cr_wr;
-    logic        has_mem;
-    logic        has_store;
-    logic        has_memop;
-    logic        has_flow;
-    logic [1:0]  flow_slot;
-    logic        is_wait;
-    logic        is_trap;
+    pkt_summary_t          summary;
   } ppkt_t;
 
   // stage occupancy, owned by eel_sched

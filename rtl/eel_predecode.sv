@@ -158,11 +158,11 @@ module eel_predecode
     ill_pkt = bad_parse_i || (duplex && nwords_i > 3'd3);
 
     pkt = '0;
-    pkt.pc = pc_i;
-    pkt.seq_pc = seq_pc_i;
-    pkt.next_pc = next_pc_i;
-    pkt.loop_end = loop_end_i;
-    pkt.loop_back = loop_back_i;
+    pkt.header.pc = pc_i;
+    pkt.header.seq_pc = seq_pc_i;
+    pkt.header.next_pc = next_pc_i;
+    pkt.header.loop_end = loop_end_i;
+    pkt.header.loop_back = loop_back_i;
 
     // a loop-end mark writes the count of its level
     cr_mark = '0;
@@ -188,30 +188,31 @@ module eel_predecode
       wm = ref_mask(u.d);
       if ((gpr_acc & wm) != '0) gpr_dup = gpr_dup | (gpr_acc & wm);
       gpr_acc = gpr_acc | wm;
-      if (u.d_long) pkt.wr_long = pkt.wr_long | wm;
-      else pkt.wr_short = pkt.wr_short | wm;
+      if (u.d_long) pkt.summary.wr_long = pkt.summary.wr_long | wm;
+      else pkt.summary.wr_short = pkt.summary.wr_short | wm;
       wm = ref_mask(u.base_upd);
       gpr_dup = gpr_dup | (gpr_acc & wm);
       gpr_acc = gpr_acc | wm;
-      pkt.wr_short = pkt.wr_short | wm;
+      pkt.summary.wr_short = pkt.summary.wr_short | wm;
 
       // predicate writes
       pm = slot_pwr_all[s] | (u.pd_en ? pbit(u.pd) : '0);
       pred_dup = pred_dup | (pred_acc & pm);
       pred_acc = pred_acc | pm;
-      if (u.pd_long) pkt.pwr_long = pkt.pwr_long | pm;
-      else pkt.pwr_short = pkt.pwr_short | pm;
+      if (u.pd_long) pkt.summary.pwr_long = pkt.summary.pwr_long | pm;
+      else pkt.summary.pwr_short = pkt.summary.pwr_short | pm;
 
       // control register writes
       cr_dup = cr_dup | (cr_acc & slot_cr_wr[s]);
       cr_acc = cr_acc | slot_cr_wr[s];
 
       // reads
-      pkt.rd_mask = pkt.rd_mask | ref_mask(u.a) | ref_mask(u.b) | ref_mask(u.c);
-      if (slot_cs_rd[s] && !u.mem.msel) pkt.rd_mask[IdCs0] = 1'b1;
-      if (slot_cs_rd[s] && u.mem.msel) pkt.rd_mask[IdCs1] = 1'b1;
-      pkt.prd_mask = pkt.prd_mask | slot_prd[s];
-      if (u.cond.en && !u.cond.is_new) pkt.prd_mask = pkt.prd_mask | pbit(u.cond.pred);
+      pkt.summary.rd_mask = pkt.summary.rd_mask | ref_mask(u.a) | ref_mask(u.b) | ref_mask(u.c);
+      if (slot_cs_rd[s] && !u.mem.msel) pkt.summary.rd_mask[IdCs0] = 1'b1;
+      if (slot_cs_rd[s] && u.mem.msel) pkt.summary.rd_mask[IdCs1] = 1'b1;
+      pkt.summary.prd_mask = pkt.summary.prd_mask | slot_prd[s];
+      if (u.cond.en && !u.cond.is_new)
+        pkt.summary.prd_mask = pkt.summary.prd_mask | pbit(u.cond.pred);
       if (u.cond.en && u.cond.is_new) new_used = new_used | pbit(u.cond.pred);
 
       // a predicate writer may not depend on a .new predicate
@@ -222,24 +223,24 @@ module eel_predecode
         new_made = new_made | pbit(u.pd);
         if (u.cond.en) new_maybe = new_maybe | pbit(u.pd);
       end
-      pkt.usr_rd  = pkt.usr_rd | slot_usr_rd[s];
-      pkt.hist_rd = pkt.hist_rd | slot_hist_rd[s];
-      pkt.cr_rd   = pkt.cr_rd | slot_cr_rd[s];
+      pkt.summary.usr_rd  = pkt.summary.usr_rd | slot_usr_rd[s];
+      pkt.summary.hist_rd = pkt.summary.hist_rd | slot_hist_rd[s];
+      pkt.summary.cr_rd   = pkt.summary.cr_rd | slot_cr_rd[s];
 
       // class counts
       if (u.cls == UC_FLOW) begin
         nflow = nflow + 3'd1;
-        pkt.has_flow = 1'b1;
-        pkt.flow_slot = 2'(s);
-        pkt.is_wait = (u.fl.op == FL_WAIT);
-        pkt.is_trap = (u.fl.op == FL_TRAP);
+        pkt.summary.has_flow = 1'b1;
+        pkt.summary.flow_slot = 2'(s);
+        pkt.summary.is_wait = (u.fl.op == FL_WAIT);
+        pkt.summary.is_trap = (u.fl.op == FL_TRAP);
       end
       if (u.cls == UC_MEM) begin
         nmem = nmem + 3'd1;
-        pkt.has_mem = 1'b1;
-        if (u.mem.store) pkt.has_store = 1'b1;
+        pkt.summary.has_mem = 1'b1;
+        if (u.mem.store) pkt.summary.has_store = 1'b1;
         if (u.mem.memop) begin
-          pkt.has_memop = 1'b1;
+          pkt.summary.has_memop = 1'b1;
           any_memop = 1'b1;
         end
       end
@@ -247,9 +248,9 @@ module eel_predecode
       if (slot_usr_tfr[s]) any_usr_tfr = 1'b1;
     end
 
-    pkt.usr_wr  = any_sat | any_usr_tfr;
-    pkt.hist_wr = cr_acc[CR_HIST];
-    pkt.cr_wr   = ((cr_acc & FlowCrMask) != '0);
+    pkt.summary.usr_wr  = any_sat | any_usr_tfr;
+    pkt.summary.hist_wr = cr_acc[CR_HIST];
+    pkt.summary.cr_wr   = ((cr_acc & FlowCrMask) != '0);
 
     if (gpr_dup != '0 || pred_dup != '0 || cr_dup != '0) ill_pkt = 1'b1;
     if (any_sat && any_usr_tfr) ill_pkt = 1'b1;
@@ -259,11 +260,11 @@ module eel_predecode
     if (new_chain) ill_pkt = 1'b1;
 
     // a .new read of a conditional compare falls back to the predicate before the packet
-    pkt.prd_mask  = pkt.prd_mask | (new_used & new_maybe);
+    pkt.summary.prd_mask = pkt.summary.prd_mask | (new_used & new_maybe);
 
     // faulting packets carry no work, only their addresses and loop prediction
-    pkt.fetch_err = fetch_err_i;
-    pkt.illegal   = ill_pkt && !fetch_err_i;
+    pkt.header.fetch_err = fetch_err_i;
+    pkt.header.illegal   = ill_pkt && !fetch_err_i;
     if (ill_pkt || fetch_err_i) begin
       for (int s = 0; s < NumSlots; s++) begin
         pkt.slot[s].valid = 1'b0;
@@ -272,25 +273,25 @@ module eel_predecode
         pkt.slot[s].b = '0;
         pkt.slot[s].c = '0;
       end
-      pkt.rd_mask = '0;
-      pkt.wr_short = '0;
-      pkt.wr_long = '0;
-      pkt.prd_mask = '0;
-      pkt.pwr_short = '0;
-      pkt.pwr_long = '0;
-      pkt.usr_rd = 1'b0;
-      pkt.usr_wr = 1'b0;
-      pkt.hist_rd = 1'b0;
-      pkt.hist_wr = 1'b0;
-      pkt.cr_rd = 1'b0;
-      pkt.cr_wr = 1'b0;
-      pkt.has_mem = 1'b0;
-      pkt.has_store = 1'b0;
-      pkt.has_memop = 1'b0;
-      pkt.has_flow = 1'b0;
-      pkt.flow_slot = '0;
-      pkt.is_wait = 1'b0;
-      pkt.is_trap = 1'b0;
+      pkt.summary.rd_mask = '0;
+      pkt.summary.wr_short = '0;
+      pkt.summary.wr_long = '0;
+      pkt.summary.prd_mask = '0;
+      pkt.summary.pwr_short = '0;
+      pkt.summary.pwr_long = '0;
+      pkt.summary.usr_rd = 1'b0;
+      pkt.summary.usr_wr = 1'b0;
+      pkt.summary.hist_rd = 1'b0;
+      pkt.summary.hist_wr = 1'b0;
+      pkt.summary.cr_rd = 1'b0;
+      pkt.summary.cr_wr = 1'b0;
+      pkt.summary.has_mem = 1'b0;
+      pkt.summary.has_store = 1'b0;
+      pkt.summary.has_memop = 1'b0;
+      pkt.summary.has_flow = 1'b0;
+      pkt.summary.flow_slot = '0;
+      pkt.summary.is_wait = 1'b0;
+      pkt.summary.is_trap = 1'b0;
     end
   end
 
@@ -300,13 +301,15 @@ module eel_predecode
   `EEL_ASSERT(PdNwordsRange, valid_i |-> (nwords_i >= 3'd1 && nwords_i <= 3'd4))
   `EEL_ASSERT(
       PdOneFlow,
-      valid_i && !pkt.illegal && !pkt.fetch_err |-> $countones
+      valid_i && !pkt.header.illegal && !pkt.header.fetch_err |-> $countones
       ({slot_uop[0].cls == UC_FLOW, slot_uop[1].cls == UC_FLOW, slot_uop[2].cls == UC_FLOW, slot_uop[3].cls == UC_FLOW}
           ) <= 1)
-  `EEL_ASSERT(PdNoOverlap, valid_i && !pkt.illegal |-> ((pkt.wr_short & pkt.wr_long) == '0))
+  `EEL_ASSERT(
+      PdNoOverlap,
+      valid_i && !pkt.header.illegal |-> ((pkt.summary.wr_short & pkt.summary.wr_long) == '0))
   `EEL_ASSERT(
       PdFaultEmpty,
-      valid_i && (pkt.illegal || pkt.fetch_err) |-> (pkt.rd_mask == '0 && pkt.wr_short == '0 && pkt.wr_long == '0 && !pkt.has_mem))
-  `EEL_ASSERT(PdNoNewChain, valid_i && new_chain |-> pkt.illegal || pkt.fetch_err)
+      valid_i && (pkt.header.illegal || pkt.header.fetch_err) |-> (pkt.summary.rd_mask == '0 && pkt.summary.wr_short == '0 && pkt.summary.wr_long == '0 && !pkt.summary.has_mem))
+  `EEL_ASSERT(PdNoNewChain, valid_i && new_chain |-> pkt.header.illegal || pkt.header.fetch_err)
 
 endmodule

@@ -204,7 +204,7 @@ module eel_sched
                 irq_hold[t] ||
                 write_due[t] ||
                 (step[t] && in_flight[t]);
-      head_cr_rd[t] = head_pkt_i[t].cr_rd;
+      head_cr_rd[t] = head_pkt_i[t].summary.cr_rd;
     end
   end
 
@@ -314,8 +314,8 @@ module eel_sched
 
   always_comb begin
     write_pkt = '0;
-    write_pkt.mwr = 1'b1;
-    write_pkt.is_wait = wait_q[StE3];
+    write_pkt.header.mwr = 1'b1;
+    write_pkt.summary.is_wait = wait_q[StE3];
     write_pkt.slot[SlotD0+int'(memop_e3_q.slot)] = memop_e3_q.pslot;
   end
 
@@ -336,14 +336,14 @@ module eel_sched
   assign vec_sel_o         = vec_sel;
   assign vec_issue_o.valid = issue && vec_early[sel_tid];
   assign vec_issue_o.tid   = sel_tid;
-  assign vec_issue_o.pc    = head_pkt_i[sel_tid].pc;
+  assign vec_issue_o.pc    = head_pkt_i[sel_tid].header.pc;
 
   // next stage occupancy
   always_comb begin
     valid_d[StR] = issue || write_slot || op_slot;
     tid_d[StR]   = write_slot ? write_tid : op_slot ? op_tid : sel_tid;
-    wait_d[StR]  = write_slot ? wait_q[StE3] : !op_slot && head_pkt_i[sel_tid].is_wait;
-    first_d[StR] = issue && head_pkt_i[sel_tid].has_memop;
+    wait_d[StR]  = write_slot ? wait_q[StE3] : !op_slot && head_pkt_i[sel_tid].summary.is_wait;
+    first_d[StR] = issue && head_pkt_i[sel_tid].summary.has_memop;
     mwr_d[StR]   = write_slot;
     for (int s = StE1; s < NumStages; s++) begin
       valid_d[s] = live[s-1];
@@ -575,14 +575,14 @@ module eel_sched
     shadow[StR] = '{
       valid: valid_q[StR],
       tid: tid_q[StR],
-      mwr: r_pkt_q.mwr,
-      wr_short: r_pkt_q.wr_short,
-      wr_long: r_pkt_q.wr_long,
-      pwr_short: r_pkt_q.pwr_short,
-      pwr_long: r_pkt_q.pwr_long,
-      usr_wr: r_pkt_q.usr_wr,
-      hist_wr: r_pkt_q.hist_wr,
-      cr_wr: r_pkt_q.cr_wr
+      mwr: r_pkt_q.header.mwr,
+      wr_short: r_pkt_q.summary.wr_short,
+      wr_long: r_pkt_q.summary.wr_long,
+      pwr_short: r_pkt_q.summary.pwr_short,
+      pwr_long: r_pkt_q.summary.pwr_long,
+      usr_wr: r_pkt_q.summary.usr_wr,
+      hist_wr: r_pkt_q.summary.hist_wr,
+      cr_wr: r_pkt_q.summary.cr_wr
     };
     for (int s = StE1; s < NumStages; s++) begin
       shadow[s] = shadow_q[s];
@@ -605,17 +605,17 @@ module eel_sched
       logic long_hit;
 
       older     = shadow[StR].valid && shadow[s].valid && shadow[s].tid == shadow[StR].tid;
-      short_hit = |(r_pkt_q.rd_mask & shadow[s].wr_short) ||
-                  |(r_pkt_q.prd_mask & shadow[s].pwr_short);
-      long_hit  = |(r_pkt_q.rd_mask & shadow[s].wr_long) ||
-                  |(r_pkt_q.prd_mask & shadow[s].pwr_long) ||
-                  (r_pkt_q.usr_rd && shadow[s].usr_wr) ||
-                  (r_pkt_q.hist_rd && shadow[s].hist_wr) ||
-                  (r_pkt_q.cr_rd && shadow[s].cr_wr);
+      short_hit = |(r_pkt_q.summary.rd_mask & shadow[s].wr_short) ||
+                  |(r_pkt_q.summary.prd_mask & shadow[s].pwr_short);
+      long_hit  = |(r_pkt_q.summary.rd_mask & shadow[s].wr_long) ||
+                  |(r_pkt_q.summary.prd_mask & shadow[s].pwr_long) ||
+                  (r_pkt_q.summary.usr_rd && shadow[s].usr_wr) ||
+                  (r_pkt_q.summary.hist_rd && shadow[s].hist_wr) ||
+                  (r_pkt_q.summary.cr_rd && shadow[s].cr_wr);
       sb_short_hit |= older && short_hit && s < ShortDistance;
       sb_long_hit  |= older && long_hit && s < LongDistance;
-      sb_store_hit |= older && (r_pkt_q.has_store || r_pkt_q.has_memop) && !r_pkt_q.mwr &&
-                      s < StoreDistance;
+      sb_store_hit |= older && (r_pkt_q.summary.has_store || r_pkt_q.summary.has_memop) &&
+                      !r_pkt_q.header.mwr && s < StoreDistance;
     end
   end
 

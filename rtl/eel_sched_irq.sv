@@ -175,27 +175,27 @@ module eel_sched_irq
     end
 
     if (dbg_slot) begin
-      op_pkt_o.dbg = 1'b1;
+      op_pkt_o.header.dbg = 1'b1;
       op_pkt_o.dbg_write = dbg_i.write;
       op_pkt_o.dbg_cr = dbg_i.cr;
       op_pkt_o.dbg_num = dbg_i.num;
       op_pkt_o.slot[SlotX0].word = dbg_i.data;
       if (dbg_i.write && !dbg_i.cr) begin
-        op_pkt_o.wr_short[id] = 1'b1;
+        op_pkt_o.summary.wr_short[id] = 1'b1;
       end else begin
         if (dbg_i.write) begin
-          op_pkt_o.wr_short[id] = reg_cr;
-          op_pkt_o.cr_wr = 1'b1;
+          op_pkt_o.summary.wr_short[id] = reg_cr;
+          op_pkt_o.summary.cr_wr = 1'b1;
         end else begin
           op_pkt_o.slot[SlotX0].a = '{en: !dbg_i.cr || reg_cr, pair: 1'b0, id: id};
-          op_pkt_o.rd_mask[id] = !dbg_i.cr || reg_cr;
-          op_pkt_o.cr_rd = 1'b1;
+          op_pkt_o.summary.rd_mask[id] = !dbg_i.cr || reg_cr;
+          op_pkt_o.summary.cr_rd = 1'b1;
         end
-        op_pkt_o.has_flow = 1'b1;
-        op_pkt_o.flow_slot = 2'(SlotX0);
+        op_pkt_o.summary.has_flow = 1'b1;
+        op_pkt_o.summary.flow_slot = 2'(SlotX0);
       end
     end else begin
-      op_pkt_o.irq = 1'b1;
+      op_pkt_o.header.irq = 1'b1;
       op_pkt_o.slot[SlotX0].word[IrqLineW-1:0] = irq_req_i[marker_tid].line;
     end
   end

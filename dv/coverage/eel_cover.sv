@@ -41,8 +41,8 @@ module eel_cover
   `EEL_COVER(ModeBitReverse, mode_seen[AM_BREV])
 
   // hardware loop back edges
-  `EEL_COVER(LoopBack0, pipe_i[StR].valid && r_pkt_i.loop_back[0])
-  `EEL_COVER(LoopBack1, pipe_i[StR].valid && r_pkt_i.loop_back[1])
+  `EEL_COVER(LoopBack0, pipe_i[StR].valid && r_pkt_i.header.loop_back[0])
+  `EEL_COVER(LoopBack1, pipe_i[StR].valid && r_pkt_i.header.loop_back[1])
 
   // exception causes
   logic w_exc;

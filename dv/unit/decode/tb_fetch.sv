@@ -57,12 +57,12 @@ module tb_fetch;
     r_valid <= rst_n && pop_valid;
     if (pop_valid) begin
       r_ppkt <= head_pkt[pop_tid];
-      r_pc   <= head_pkt[pop_tid].pc;
+      r_pc   <= head_pkt[pop_tid].header.pc;
     end
-    if (r_valid && (r_pkt.pc !== r_pc || r_pkt.rd_mask !== r_ppkt.rd_mask ||
-                    r_pkt.illegal !== r_ppkt.illegal)) begin
+    if (r_valid && (r_pkt.header.pc !== r_pc || r_pkt.summary.rd_mask !== r_ppkt.summary.rd_mask ||
+                    r_pkt.header.illegal !== r_ppkt.header.illegal)) begin
       r_errors++;
-      $display("FAIL cycle %0d R packet pc %h, expected %h", cycle, r_pkt.pc, r_pc);
+      $display("FAIL cycle %0d R packet pc %h, expected %h", cycle, r_pkt.header.pc, r_pc);
     end
   end
 
@@ -336,15 +336,16 @@ module tb_fetch;
     end
     if (e.fetch_err) n_ferr++;
     if (e.bad) n_bad++;
-    if (p.pc !== e.pc || p.seq_pc !== e.seq_pc || p.next_pc !== e.next_pc ||
-        p.loop_end !== e.loop_end || p.loop_back !== e.loop_back ||
-        p.fetch_err !== e.fetch_err || (e.bad && !p.illegal)) begin
+    if (p.header.pc !== e.pc || p.header.seq_pc !== e.seq_pc || p.header.next_pc !== e.next_pc ||
+        p.header.loop_end !== e.loop_end || p.header.loop_back !== e.loop_back ||
+        p.header.fetch_err !== e.fetch_err || (e.bad && !p.header.illegal)) begin
       errors++;
       if (errors < 10) begin
         $display(
             "FAIL cycle %0d T%0d pc %h/%h seq %h/%h next %h/%h end %b/%b back %b/%b err %b/%b bad %b ill %b",
-            cycle, t, p.pc, e.pc, p.seq_pc, e.seq_pc, p.next_pc, e.next_pc, p.loop_end, e.loop_end,
-            p.loop_back, e.loop_back, p.fetch_err, e.fetch_err, e.bad, p.illegal);
+            cycle, t, p.header.pc, e.pc, p.header.seq_pc, e.seq_pc, p.header.next_pc, e.next_pc,
+            p.header.loop_end, e.loop_end, p.header.loop_back, e.loop_back, p.header.fetch_err,
+            e.fetch_err, e.bad, p.header.illegal);
       end
     end
   endtask

@@ -155,7 +155,7 @@ module tb_flow;
       // a handler packet taken from the vector buffer is reported as it issues
       vec_issue.valid <= issue && next.from_vector;
       vec_issue.tid <= next.tid;
-      vec_issue.pc <= next.pkt.pc;
+      vec_issue.pc <= next.pkt.header.pc;
     end
   end
 
@@ -322,7 +322,7 @@ module tb_flow;
     fetch_pc[tid] = next;
 
     e = packet(tid, pc, next);
-    e.pkt.loop_end = p.ends;
+    e.pkt.header.loop_end = p.ends;
     e.preds[0] = {8{p0_of(tid)}};
     case (p.kind)
       K_JUMP: begin
@@ -344,7 +344,7 @@ module tb_flow;
       end
       K_TFRCR: e = with_flow(e, SlotD1, FL_TFRCR, 32'd0, p.rs, cr_num_e'(p.cr));
       K_TRAP: e = with_flow(e, SlotD1, FL_TRAP, 32'd0, 32'd0, CR_SA0, p.cnt);
-      K_ILLEGAL: e.pkt.illegal = 1'b1;
+      K_ILLEGAL: e.pkt.header.illegal = 1'b1;
       K_MISALIGN: e.misalign = 2'b10;
       default: ;
     endcase
@@ -360,10 +360,10 @@ module tb_flow;
   endfunction
 
   function automatic void check_decision_pc();
-    if (wdec.pc !== stage[StW].pkt.pc) begin
+    if (wdec.pc !== stage[StW].pkt.header.pc) begin
       if (errors < 10) begin
         $display("FAIL decision of t%0d names %08x, W holds %08x", wdec.tid, wdec.pc,
-                 stage[StW].pkt.pc);
+                 stage[StW].pkt.header.pc);
       end
       errors++;
     end
@@ -373,8 +373,8 @@ module tb_flow;
     enables_checked++;
     if (en_e1 !== stage[StE1].want_en) begin
       if (errors < 10) begin
-        $display("FAIL enables of t%0d %08x: got %b want %b", pipe[StE1].tid, stage[StE1].pkt.pc,
-                 en_e1, stage[StE1].want_en);
+        $display("FAIL enables of t%0d %08x: got %b want %b", pipe[StE1].tid,
+                 stage[StE1].pkt.header.pc, en_e1, stage[StE1].want_en);
       end
       errors++;
     end
@@ -513,7 +513,8 @@ module tb_flow;
                                          redirect.pc, redirect.sa0, redirect.lc0, redirect.sa1,
                                          redirect.lc1));
       end
-      if (wdec.valid && !stage[StW].pkt.irq && !stage[StW].pkt.dbg) check_decision_pc();
+      if (wdec.valid && !stage[StW].pkt.header.irq && !stage[StW].pkt.header.dbg)
+        check_decision_pc();
       if (wdec.valid) begin
         string outcome;
         outcome = wdec.commit ? "commit" : wdec.park ? "park" : "exc";
@@ -521,8 +522,8 @@ module tb_flow;
       end
       if (pipe[StE1].valid && stage[StE1].check_en) check_enables();
       if (pipe[StE1].valid && !stage[StE1].check_en) begin
-        e1_log.push_back($sformatf("t%0d %08x en=%b ok=%b", pipe[StE1].tid, stage[StE1].pkt.pc,
-                                   en_e1, req_ok));
+        e1_log.push_back($sformatf("t%0d %08x en=%b ok=%b", pipe[StE1].tid,
+                                   stage[StE1].pkt.header.pc, en_e1, req_ok));
       end
       if (flow_res.valid && flow_res.lane.en) begin
         res_log.push_back($sformatf("lane s%0d r%0d=%08x", flow_res.slot, flow_res.lane.id,
@@ -546,9 +547,9 @@ module tb_flow;
     entry_t e;
     e = '{default: '0};
     e.tid = tid_t'(tid);
-    e.pkt.pc = pc;
-    e.pkt.seq_pc = pc + 4;
-    e.pkt.next_pc = next_pc;
+    e.pkt.header.pc = pc;
+    e.pkt.header.seq_pc = pc + 4;
+    e.pkt.header.next_pc = next_pc;
     return e;
   endfunction
 
@@ -566,16 +567,16 @@ module tb_flow;
   function automatic entry_t with_flow(entry_t e, int slot, flow_op_e op,
                                        logic [31:0] imm = '0, logic [31:0] rs = '0,
                                        cr_num_e cr = CR_SA0, int cnt = 0);
-    e.pkt.has_flow = 1'b1;
-    e.pkt.flow_slot = 2'(slot);
+    e.pkt.summary.has_flow = 1'b1;
+    e.pkt.summary.flow_slot = 2'(slot);
     e.pkt.uop[slot].cls = UC_FLOW;
     e.pkt.uop[slot].fl.op = op;
     e.pkt.uop[slot].fl.cr = cr;
     e.pkt.uop[slot].fl.cnt = 10'(cnt);
     e.pkt.uop[slot].imm = imm;
     e.opnd[slot].a = {32'd0, rs};
-    e.pkt.is_wait = op == FL_WAIT;
-    e.pkt.is_trap = op == FL_TRAP;
+    e.pkt.summary.is_wait = op == FL_WAIT;
+    e.pkt.summary.is_trap = op == FL_TRAP;
     if (op == FL_CALL || op == FL_CALLR) begin
       e.pkt.uop[slot].d = '{en: 1'b1, pair: 1'b0, id: IdLink};
     end
@@ -604,8 +605,8 @@ module tb_flow;
     e.pkt.uop[slot].mem.store = 1'b1;
     e.pkt.uop[slot].mem.size = SZ_W;
     e.pkt.uop[slot].cond = c;
-    e.pkt.has_mem = 1'b1;
-    e.pkt.has_store = 1'b1;
+    e.pkt.summary.has_mem = 1'b1;
+    e.pkt.summary.has_store = 1'b1;
     return e;
   endfunction
 
@@ -762,7 +763,7 @@ module tb_flow;
     seq.push_back(with_flow(packet(0, 32'h1fc, 32'h200), SlotD1, FL_LOOP, 32'h4, 32'h0, CR_SA0, 3));
     for (int i = 0; i < 3; i++) begin
       e = packet(0, 32'h200, 32'h200);
-      e.pkt.loop_end = 2'b01;
+      e.pkt.header.loop_end = 2'b01;
       seq.push_back(e);
     end
     seq.push_back(packet(0, 32'h200));
@@ -774,12 +775,12 @@ module tb_flow;
     e.pkt.uop[SlotD1].fl.regcount = 1'b1;
     seq.push_back(e);
     e = packet(0, 32'h208, 32'h1f4);
-    e.pkt.loop_end = 2'b11;
+    e.pkt.header.loop_end = 2'b11;
     seq.push_back(e);
 
     // a taken jump in a loop-end packet keeps the counts
     e = with_flow(packet(0, 32'h208, 32'h1f4), SlotD1, FL_JUMP, 32'h100);
-    e.pkt.loop_end = 2'b11;
+    e.pkt.header.loop_end = 2'b11;
     seq.push_back(e);
 
     run(seq);
@@ -806,8 +807,8 @@ module tb_flow;
     seq.push_back(with_flow(packet(2, 32'h0), SlotD1, FL_TFRCR, 32'h0, 32'h1234, CR_EVB));
     seq.push_back(with_flow(packet(2, 32'h4), SlotD1, FL_TFRCR, 32'h0, 32'h1, CR_STATUS));
     e = packet(2, 32'h8);
-    e.pkt.fetch_err = 1'b1;
-    e.pkt.illegal = 1'b1;
+    e.pkt.header.fetch_err = 1'b1;
+    e.pkt.header.illegal = 1'b1;
     seq.push_back(e);
     seq.push_back(packet(2, 32'hc));
     repeat (6) seq.push_back(bubble());
@@ -844,7 +845,7 @@ module tb_flow;
 
     // illegal beats trap, then SCHED goes out at commit
     e = with_flow(packet(2, 32'h1230), SlotD1, FL_TRAP, 32'h0, 32'h0, CR_SA0, 9);
-    e.pkt.illegal = 1'b1;
+    e.pkt.header.illegal = 1'b1;
     seq.push_back(e);
     repeat (6) seq.push_back(bubble());
     seq.push_back(with_flow(packet(2, 32'h1210), SlotD1, FL_TFRCR, 32'h0, 32'hf, CR_SCHED));
@@ -957,7 +958,7 @@ module tb_flow;
     seq.push_back(with_flow(packet(0, 32'h308), SlotD1, FL_TFRCR, 32'h0, 32'h1, CR_STATUS));
     seq.push_back(with_flow(packet(0, 32'h30c), SlotD1, FL_TFRCR, 32'h0, 32'h0, CR_STATUS));
     e = packet(0, 32'h0);
-    e.pkt.irq = 1'b1;
+    e.pkt.header.irq = 1'b1;
     e.pkt.uop[0].imm = 32'd5;
     seq.push_back(e);
     repeat (4) seq.push_back(bubble());
@@ -987,7 +988,7 @@ module tb_flow;
     seq.push_back(with_flow(packet(1, 32'h584), SlotD1, FL_TFRCR, 32'h0, 32'h1, CR_STATUS));
     repeat (4) seq.push_back(bubble());
     e = packet(1, 32'h0);
-    e.pkt.irq = 1'b1;
+    e.pkt.header.irq = 1'b1;
     e.pkt.uop[0].imm = 32'd3;
     seq.push_back(e);
     e = packet(1, 32'h4060);
@@ -998,7 +999,7 @@ module tb_flow;
     seq.push_back(with_flow(packet(1, 32'h4064), SlotD1, FL_TFRCR, 32'h0, 32'h1, CR_STATUS));
     repeat (4) seq.push_back(bubble());
     e = packet(1, 32'h0);
-    e.pkt.irq = 1'b1;
+    e.pkt.header.irq = 1'b1;
     e.pkt.uop[0].imm = 32'd4;
     seq.push_back(e);
     e = packet(1, 32'h5060);
@@ -1177,7 +1178,7 @@ module tb_flow;
     entry_t seq[$];
 
     e = with_flow(packet(1, 32'h0, 32'h40), SlotD1, FL_TFRCR, 32'h0, 32'h5678, CR_ELR);
-    e.pkt.dbg = 1'b1;
+    e.pkt.header.dbg = 1'b1;
     seq.push_back(e);
     run(seq);
     expect_log("trace", trace_log, '{});

@@ -272,7 +272,7 @@ module tb_irq
       end
     end
     if (lat_open && u_core.pop_valid && u_core.pop_tid == 2'd0 &&
-        u_core.head_pkt[0].pc == Vector) begin
+        u_core.head_pkt[0].header.pc == Vector) begin
       int unsigned latency;
       latency = cycle - lat_start;
       lat_open = 0;

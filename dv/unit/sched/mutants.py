@@ -11,8 +11,9 @@ BUILD = pathlib.Path(os.environ.get("SCHED_MUTANT_BUILD", ROOT / "build" / "sche
 
 MUTANTS = {
     "no_e2_hazard": ("eel_sched_issue.sv", "      if (in_e2_i[t]) begin\n", "      if (1'b0) begin\n"),
-    "short_as_long": ("eel_sched_issue.sv", "reg_busy |= r_pkt_i.wr_short | r_pkt_i.wr_long;",
-                      "reg_busy |= r_pkt_i.wr_long;"),
+    "short_as_long": ("eel_sched_issue.sv",
+                      "reg_busy |= r_pkt_i.summary.wr_short | r_pkt_i.summary.wr_long;",
+                      "reg_busy |= r_pkt_i.summary.wr_long;"),
     "store_rule_r_only": ("eel_sched_issue.sv", "&& (in_r_i[t] || in_e1_i[t])) begin", "&& (in_r_i[t])) begin"),
     "resv_steal": ("eel_sched_issue.sv", "      steal_cand[sched_cfg_i.resv_tid] = 1'b0;", ""),
     "give_resv_turn": ("eel_sched_issue.sv", "!(sched_cfg_i.resv_en && sched_cfg_i.resv_tid == turn_q);",

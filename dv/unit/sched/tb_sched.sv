@@ -165,27 +165,28 @@ module tb_sched
   function automatic ppkt_t random_pkt();
     ppkt_t pkt;
     pkt            = '0;
-    pkt.pc         = $urandom();
-    pkt.seq_pc     = $urandom();
-    pkt.next_pc    = $urandom();
+    pkt.header.pc         = $urandom();
+    pkt.header.seq_pc     = $urandom();
+    pkt.header.next_pc    = $urandom();
     for (int slot = 0; slot < NumSlots; slot++) pkt.slot[slot] = random_slot();
-    pkt.rd_mask    = random_regs($urandom_range(3));
-    pkt.wr_short   = random_regs($urandom_range(2));
-    pkt.wr_long    = chance(40) != 0 ? random_regs($urandom_range(1, 2)) : '0;
-    pkt.prd_mask   = chance(30) != 0 ? 4'($urandom()) : '0;
-    pkt.pwr_short  = chance(30) != 0 ? 4'($urandom()) : '0;
-    pkt.pwr_long   = chance(15) != 0 ? 4'($urandom()) : '0;
-    pkt.usr_rd     = chance(10) != 0;
-    pkt.usr_wr     = chance(10) != 0;
-    pkt.hist_rd    = chance(5) != 0;
-    pkt.hist_wr    = chance(5) != 0;
-    pkt.cr_rd      = chance(5) != 0;
-    pkt.cr_wr      = chance(5) != 0;
-    pkt.has_mem    = chance(40) != 0;
-    pkt.has_store  = pkt.has_mem && chance(40) != 0;
-    pkt.has_memop  = pkt.has_mem && !pkt.has_store && chance(memop_pct) != 0;
-    pkt.is_wait    = chance(2) != 0;
-    if (pkt.has_memop) begin
+    pkt.summary.rd_mask    = random_regs($urandom_range(3));
+    pkt.summary.wr_short   = random_regs($urandom_range(2));
+    pkt.summary.wr_long    = chance(40) != 0 ? random_regs($urandom_range(1, 2)) : '0;
+    pkt.summary.prd_mask   = chance(30) != 0 ? 4'($urandom()) : '0;
+    pkt.summary.pwr_short  = chance(30) != 0 ? 4'($urandom()) : '0;
+    pkt.summary.pwr_long   = chance(15) != 0 ? 4'($urandom()) : '0;
+    pkt.summary.usr_rd     = chance(10) != 0;
+    pkt.summary.usr_wr     = chance(10) != 0;
+    pkt.summary.hist_rd    = chance(5) != 0;
+    pkt.summary.hist_wr    = chance(5) != 0;
+    pkt.summary.cr_rd      = chance(5) != 0;
+    pkt.summary.cr_wr      = chance(5) != 0;
+    pkt.summary.has_mem    = chance(40) != 0;
+    pkt.summary.has_store  = pkt.summary.has_mem && chance(40) != 0;
+    pkt.summary.has_memop  = pkt.summary.has_mem && !pkt.summary.has_store &&
+                             chance(memop_pct) != 0;
+    pkt.summary.is_wait    = chance(2) != 0;
+    if (pkt.summary.has_memop) begin
       int slot;
       slot                        = SlotD0 + $urandom_range(1);
       pkt.slot[slot].valid        = 1'b1;
@@ -199,8 +200,8 @@ module tb_sched
   function automatic ppkt_t write_of(ppkt_t first);
     ppkt_t pkt;
     pkt         = '0;
-    pkt.mwr     = 1'b1;
-    pkt.is_wait = first.is_wait;
+    pkt.header.mwr     = 1'b1;
+    pkt.summary.is_wait = first.summary.is_wait;
     for (int slot = SlotD0; slot <= SlotD1; slot++) begin
       if (memop_word(first.slot[slot])) pkt.slot[slot] = first.slot[slot];
     end
@@ -224,16 +225,18 @@ module tb_sched
       if (flight[i].tid != t || !present(flight[i])) continue;
       d     = age(flight[i]);
       older = flight[i].pkt;
-      if (d < 2 && ((head.rd_mask & older.wr_short) != 0 || (head.prd_mask & older.pwr_short) != 0)) begin
+      if (d < 2 && ((head.summary.rd_mask & older.summary.wr_short) != 0 ||
+                    (head.summary.prd_mask & older.summary.pwr_short) != 0)) begin
         return 1;
       end
       if (d < 4) begin
-        if ((head.rd_mask & older.wr_long) != 0 || (head.prd_mask & older.pwr_long) != 0) return 1;
-        if (head.usr_rd && older.usr_wr) return 1;
-        if (head.hist_rd && older.hist_wr) return 1;
-        if (head.cr_rd && older.cr_wr) return 1;
+        if ((head.summary.rd_mask & older.summary.wr_long) != 0 ||
+            (head.summary.prd_mask & older.summary.pwr_long) != 0) return 1;
+        if (head.summary.usr_rd && older.summary.usr_wr) return 1;
+        if (head.summary.hist_rd && older.summary.hist_wr) return 1;
+        if (head.summary.cr_rd && older.summary.cr_wr) return 1;
       end
-      if (d < 3 && (head.has_store || head.has_memop)) return 1;
+      if (d < 3 && (head.summary.has_store || head.summary.has_memop)) return 1;
     end
     return 0;
   endfunction
@@ -247,7 +250,7 @@ module tb_sched
 
   function automatic bit wait_pending(tid_t t);
     foreach (flight[i]) begin
-      if (flight[i].tid == t && present(flight[i]) && flight[i].pkt.is_wait) return 1;
+      if (flight[i].tid == t && present(flight[i]) && flight[i].pkt.summary.is_wait) return 1;
     end
     return 0;
   endfunction
@@ -295,10 +298,10 @@ module tb_sched
       roll       = $urandom_range(99);
       wdec.valid = 1'b1;
       wdec.tid   = flight[w].tid;
-      wdec.pc    = flight[w].pkt.pc;
+      wdec.pc    = flight[w].pkt.header.pc;
       if (flight[w].mwr) begin
         wdec.commit  = 1'b1;
-        wdec.is_wait = flight[w].pkt.is_wait;
+        wdec.is_wait = flight[w].pkt.summary.is_wait;
       end else if (roll < park_pct) begin
         wdec.park = 1'b1;
       end else if (roll < park_pct + exc_pct) begin
@@ -306,7 +309,7 @@ module tb_sched
         wdec.cause = CauseTrap;
       end else begin
         wdec.commit  = 1'b1;
-        wdec.is_wait = flight[w].pkt.is_wait;
+        wdec.is_wait = flight[w].pkt.summary.is_wait;
       end
     end
 
@@ -449,7 +452,7 @@ module tb_sched
           hold = 1;
         end
       end
-      if (head_valid[t] && head_pkt[t].has_memop &&
+      if (head_valid[t] && head_pkt[t].summary.has_memop &&
           !(sched_cfg.resv_en && sched_cfg.resv_tid == tid_t'(t))) begin
         bit other_woken;
         bit other_replay;
@@ -486,7 +489,7 @@ module tb_sched
       for (int i = 1; i <= MaxThreads; i++) begin
         tid_t c;
         c = last_steal + tid_t'(i);
-        if (ready_early[c] && !head_pkt[c].has_memop &&
+        if (ready_early[c] && !head_pkt[c].summary.has_memop &&
             !(sched_cfg.resv_en && sched_cfg.resv_tid == c)) begin
           sel     = 1;
           sel_tid = c;
@@ -628,7 +631,7 @@ module tb_sched
       entry.issued  = cycle;
       entry.removed = -1;
       entry.wake    = 0;
-      entry.first   = head_pkt[sel_tid].has_memop;
+      entry.first   = head_pkt[sel_tid].summary.has_memop;
       entry.mwr     = 0;
       entry.pkt     = head_pkt[sel_tid];
       flight.push_back(entry);
