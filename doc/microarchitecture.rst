@@ -731,10 +731,12 @@ is in R, E1, E2, E3 or W in the cycle in which ``eel_sched`` selects the
 micro-op. It therefore commits zero to four cycles after the selection, while
 the micro-op is between S and E3, and the micro-op reaches W five cycles after
 its selection. A cancelled micro-op writes no register and no trace record.
-``wdec_o`` marks it with ``exc`` and a cause with bit 7 clear, which removes a
-handler packet already issued from the vector buffer, and fetch is redirected
-to the thread's PC, the packet after the one that cleared IE. The line stays
-pending and is taken once IE is set again.
+``wdec_o`` marks it with ``exc`` and the cause ``CauseIrqCancel`` (0x7F). No
+architectural exception uses this code, and it is never written to CAUSE.
+Because its bit 7 is clear, the cancel does not count as an interrupt entry.
+The ``exc`` removes a handler packet already issued from the vector buffer,
+and fetch is redirected to the thread's PC, the packet after the one that
+cleared IE. The line stays pending and is taken once IE is set again.
 
 A non-reserved thread's micro-op is selected in the first cycle in which the
 thread's issue is held (cycle 2 of the table below), unless that cycle is the

@@ -120,7 +120,8 @@ module eel_flow_commit
   assign wdec_o.exc = w_exc || irq_kill || park_entry;
   assign wdec_o.is_wait = w_commit && w_i.is_wait;
   assign wdec_o.cause = park_entry ? park_cause :
-                        w_i.fault || irq_take ? w_i.cause : CauseDataErr;
+                        w_i.fault || irq_take ? w_i.cause :
+                        w_irq ? CauseIrqCancel : CauseDataErr;
   assign wdec_o.pc = w_i.pc;
 
   // registered decision for the consumers outside the commit
@@ -369,6 +370,7 @@ module eel_flow_commit
   `EEL_ASSERT(IrqKeepFast, irq_keep |-> fast_q[w_tid])
   `EEL_COVER(IrqKeep, irq_keep)
   `EEL_COVER(IrqCancel, w_irq && !irq_take)
+  `EEL_ASSERT(CancelNotEntered, entry |-> entry_cause != CauseIrqCancel)
   `EEL_ASSERT(ParkEntryIe, park_entry |-> ie_q[w_tid])
   `EEL_COVER(ParkEntry, park_entry)
   `EEL_ASSERT(SchedWriteOnCommit, !sched_wr_valid_o || $past(arch_commit))

@@ -90,6 +90,11 @@ package eel_pkg;
   localparam logic [15:0] CauseTrap = 16'h0005;
   localparam logic [15:0] CauseIrq = 16'h0080;
 
+  // Marks a cancelled interrupt entry on wdec. It is outside the architectural
+  // codes and never written to CAUSE, and bit 7 is clear so that it does not
+  // count as an interrupt entry.
+  localparam logic [15:0] CauseIrqCancel = 16'h007F;
+
   localparam logic [6:0] VecIllegal = 7'h10;
   localparam logic [6:0] VecMisalign = 7'h20;
   localparam logic [6:0] VecDataErr = 7'h30;

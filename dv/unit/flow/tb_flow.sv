@@ -517,7 +517,7 @@ module tb_flow;
         check_decision_pc();
       if (wdec.valid) begin
         string outcome;
-        outcome = wdec.commit ? "commit" : wdec.park ? "park" : "exc";
+        outcome = wdec.commit ? "commit" : wdec.park ? "park" : $sformatf("exc %04x", wdec.cause);
         wdec_log.push_back($sformatf("t%0d %08x %s", wdec.tid, wdec.pc, outcome));
       end
       if (pipe[StE1].valid && stage[StE1].check_en) check_enables();
@@ -695,7 +695,7 @@ module tb_flow;
     expect_log("redirect", redirect_log, '{"t3 00000020 sa0=0 lc0=0 sa1=0 lc1=0"});
     expect_log("wdec", wdec_log, '{"t3 00000100 commit", "t3 00000104 commit",
                                    "t3 00000108 commit", "t3 0000010c commit",
-                                   "t3 00000110 exc"});
+                                   "t3 00000110 exc 0002"});
     check_pc(3, 32'h20);
   endtask
 
@@ -950,10 +950,12 @@ module tb_flow;
   endtask
 
   // An entry micro-op that reaches W after an older packet cleared STATUS.IE
-  // is dropped, and fetch goes back to the packet after the older one.
+  // is dropped with the cancel cause on wdec, CAUSE keeps its value, and fetch
+  // goes back to the packet after the older one.
   task automatic test_irq_cancel();
     entry_t e;
     entry_t seq[$];
+    logic [31:0] cause_before;
 
     seq.push_back(with_flow(packet(0, 32'h308), SlotD1, FL_TFRCR, 32'h0, 32'h1, CR_STATUS));
     seq.push_back(with_flow(packet(0, 32'h30c), SlotD1, FL_TFRCR, 32'h0, 32'h0, CR_STATUS));
@@ -963,16 +965,21 @@ module tb_flow;
     seq.push_back(e);
     repeat (4) seq.push_back(bubble());
 
+    cause_before = dut.cause_q[0];
     run(seq);
     expect_log("trace", trace_log, '{"T0 00000308 C status=00000001 -> 0000030c",
                                      "T0 0000030c C status=00000000 -> 00000310"});
     expect_log("wdec", wdec_log, '{"t0 00000308 commit", "t0 0000030c commit",
-                                   "t0 00000000 exc"});
+                                   "t0 00000000 exc 007f"});
     expect_log("redirect", redirect_log, '{"t0 00000310 sa0=200 lc0=0 sa1=1f4 lc1=1"});
     e1_log.delete();
     check_pc(0, 32'h310);
     if (irq_ie[0] !== 1'b0) begin
       $display("FAIL interrupt cancel: IE still set");
+      errors++;
+    end
+    if (dut.cause_q[0] !== cause_before) begin
+      $display("FAIL interrupt cancel: CAUSE changed to %08x", dut.cause_q[0]);
       errors++;
     end
   endtask
@@ -1016,7 +1023,7 @@ module tb_flow;
                                      "T1 00004068 X 0084 -> 00004060"});
     expect_log("wdec", wdec_log, '{"t1 00000580 commit", "t1 00000584 commit",
                                    "t1 00004060 commit", "t1 00004064 commit",
-                                   "t1 00000000 exc"});
+                                   "t1 00000000 exc 0084"});
     expect_log("redirect", redirect_log, '{"t1 00004060 sa0=0 lc0=0 sa1=0 lc1=0"});
     e1_log.delete();
     check_pc(1, 32'h4060);
