@@ -730,12 +730,12 @@ module tb_fetch;
             next      = 1 - t;
             // packets behind the fault are popped but never reach W
             if (since[t] < 0) begin
-              if (head_pkt[t].fetch_err) begin
+              if (head_pkt[t].header.fetch_err) begin
                 faults[t]++;
-                if (head_pkt[t].pc !== fault_pc[t]) begin
+                if (head_pkt[t].header.pc !== fault_pc[t]) begin
                   errors++;
-                  $display("FAIL looperr T%0d fetch error at %h, expected %h", t, head_pkt[t].pc,
-                           fault_pc[t]);
+                  $display("FAIL looperr T%0d fetch error at %h, expected %h", t,
+                           head_pkt[t].header.pc, fault_pc[t]);
                 end
                 since[t] = 0;
               end
