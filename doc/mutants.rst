@@ -52,7 +52,10 @@ row in the table.
    * - 2
      - ``python3 scripts/mutants.py draw --count 4 --control 1 --seed 2``
      - 29 to 32, one control row and three datapath rows to replace the
-       removed ones
+       removed ones, of which 30 was later removed
+   * - 3
+     - ``python3 scripts/mutants.py draw --count 1 --control 0 --seed 3``
+     - 33, a datapath row to replace row 30
 
 The operator of a row is taken from the operators of its class that apply to
 the line, in the order of the list below, as entry (n - 1) modulo their
@@ -168,6 +171,12 @@ names them by seed.
 
 Row 31 of the second draw happens to fall on the trace mux of the removed
 row 30, in its new place in ``eel_flow_commit``.
+
+Row 30 of the second draw left the table when the reduction stage of
+``eel_xu`` was rebuilt around one shared adder per lane. Its old text
+``part_o[k] = part_o[k] + round;`` is gone, because the rounding constant now
+enters that adder as its third operand. The third draw (seed 3) replaced it
+with row 33.
 
 Row 13 differs from the scheduler's current line only in the spacing that
 Verible applied, so its old and new text were realigned and the row stays.
