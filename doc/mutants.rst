@@ -253,6 +253,8 @@ tests are spread over the units as follows: 10 rows in ``decode``, 6 in ``xu``,
 ``make mutants`` with three parallel jobs on this table took 1364 s on a
 shared machine, and every baseline passed. After row 4 was treated, a second full
 run took 727 s, with every baseline passing again, and exited with status 0.
+The run after the area changes took 435 s with two jobs beside layout runs,
+and ``python3 dv/mutants/equiv.py`` proved row 9 equivalent again.
 
 .. list-table::
    :header-rows: 1
@@ -281,6 +283,12 @@ run took 727 s, with every baseline passing again, and exited with status 0.
    * - second full run after the treatment below
      - 29
      - 1 (row 9, equivalent), none waived
+     - 0
+   * - full run after the area changes of ``eel_ctl`` and ``eel_xu``, with
+       row 33 in place of row 30
+     - 29
+     - 1 (row 9, equivalent, proved again on the new ``eel_ctl``), none
+       waived
      - 0
 
 Survivors
