@@ -1,3 +1,79 @@
+// control-port registers after reset, before anything is written
+
+string reset_differences[$];
+
+// reads go out without a random delay, which keeps the check short and sends the first one in the
+// first cycle after reset, as +stale_rsp requires
+task automatic expect_reset_value(logic [AxiAddrW-1:0] addr, string name, logic [31:0] expected);
+  logic [31:0] value;
+  u_axi.no_delay = 1;
+  u_axi.read(addr, value, RespOkay);
+  if (!reset_hit && value !== expected) begin
+    reset_differences.push_back($sformatf(
+                                "%s reads %08h after reset, expected %08h", name, value, expected));
+  end
+endtask
+
+// CYCLE_LO and EMPTY count every cycle from the release while nothing issues, so each must lie
+// between the cycles elapsed before the request and after the response
+task automatic expect_reset_count(logic [AxiAddrW-1:0] addr, string name);
+  logic [31:0] value;
+  longint low = cycle - release_cycle - 1;
+  longint high;
+  u_axi.no_delay = 1;
+  u_axi.read(addr, value, RespOkay);
+  high = cycle - release_cycle + 1;
+  if (!reset_hit && ($isunknown(value) || longint'(value) < low || longint'(value) > high)) begin
+    reset_differences.push_back(
+        $sformatf("%s reads %0d after reset, expected %0d to %0d", name, value, low, high));
+  end
+endtask
+
+task automatic check_reset_values();
+  longint started = cycle;
+  reset_differences.delete();
+
+  expect_reset_value(RegId, "ID", ResetId);
+  expect_reset_count(RegCycleLo, "CYCLE_LO");
+  expect_reset_value(RegCycleHi, "CYCLE_HI", 32'h0);
+  expect_reset_count(RegEmpty, "EMPTY");
+  expect_reset_value(RegSched, "SCHED", 32'h0);
+  for (int t = 0; t < NUM_THREADS; t++) begin
+    expect_reset_value(RegIssued + AxiAddrW'(4 * t), $sformatf("ISSUED[%0d]", t), 32'h0);
+  end
+  expect_reset_value(RegMacs, "MACS", 32'h0);
+  expect_reset_value(RegRetries, "RETRIES", 32'h0);
+
+  // interrupts
+  if (irq !== '0) tb_error($sformatf("irq_i is %08h during the reset check", irq));
+  expect_reset_value(RegIrqEnable, "IRQ_ENABLE", 32'h0);
+  expect_reset_value(RegIrqRaw, "IRQ_RAW", 32'h0);
+  expect_reset_value(RegIrqPending, "IRQ_PENDING", 32'h0);
+  for (int line = 0; line < NumIrq; line++) begin
+    expect_reset_value(RegIrqCfg + AxiAddrW'(4 * line), $sformatf("IRQ_CFG[%0d]", line), 32'h0);
+  end
+
+  // threads, with the full register window
+  for (int t = 0; t < NUM_THREADS; t++) begin
+    expect_reset_value(thread_reg(tid_t'(t), ThreadCtrl), $sformatf("T%0d CTRL", t), 32'h0);
+    expect_reset_value(thread_reg(tid_t'(t), ThreadState), $sformatf("T%0d STATE", t), 32'h0);
+    expect_reset_value(thread_reg(tid_t'(t), ThreadPc), $sformatf("T%0d PC", t), 32'h0);
+    for (int n = 0; n < NUM_GPRS; n++) begin
+      expect_reset_value(thread_reg(tid_t'(t), ThreadGpr + AxiAddrW'(4 * n)), $sformatf(
+                         "T%0d R[%0d]", t, n), 32'h0);
+    end
+    for (int n = 0; n < ResetCrCount; n++) begin
+      expect_reset_value(thread_reg(tid_t'(t), ThreadCr + AxiAddrW'(4 * n)), $sformatf(
+                         "T%0d C[%0d]", t, n), n == ResetCrTid ? 32'(t) : 32'h0);
+    end
+  end
+  if (reset_hit) return;
+
+  foreach (reset_differences[i]) tb_error({"reset: ", reset_differences[i]});
+  $display("TB INFO reset values checked in %0d cycles, %0d differences", cycle - started,
+           reset_differences.size());
+endtask
+
 // halt every started thread a few times in mid-run and start it again
 
 task automatic halt_and_restart();

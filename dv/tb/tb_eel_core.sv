@@ -52,6 +52,15 @@ module tb_eel_core
 
   localparam int unsigned RouteRounds = 6;
 
+  // reset values of the control port
+  localparam logic [31:0] ResetId = 32'hEE1D_0100;
+  localparam int unsigned ResetCrCount = 19;
+  localparam int unsigned ResetCrTid = 18;
+
+  // cycle 0 of a run is the first cycle after the reset check, so that no irq pulse rises
+  // during it
+  localparam longint NotStarted = longint'(1) << 62;
+
   logic                         clk;
   logic                         rst_n;
 
@@ -115,6 +124,7 @@ module tb_eel_core
   logic        [          31:0] start_pc       [MaxThreads];
 
   longint                       cycle;
+  longint                       release_cycle;
   longint                       run_start;
   bit                           finished;
   bit                           passed;
@@ -399,9 +409,9 @@ module tb_eel_core
     logic [31:0] value;
     bit any_started = 0;
 
-    if (stale_rsp) u_axi.no_delay = 1;
-    u_axi.read(RegId, value, RespOkay);
-    if (value !== CoreId) tb_error($sformatf("ID reads %08h", value));
+    check_reset_values();
+    if (reset_hit || error_count > 0) return;
+    run_start = cycle;
 
     u_axi.write(RegSched, sched_value, RespOkay);
     u_axi.read(RegSched, value, RespOkay);
@@ -499,7 +509,8 @@ module tb_eel_core
     @(posedge clk);
     rst_n <= 1'b1;
     #1;
-    run_start = cycle;
+    release_cycle = cycle;
+    run_start = NotStarted;
   endtask
 
   // a reset in mid-traffic, asserted between clock edges
