@@ -46,8 +46,8 @@ EEL_LAYOUT_PARAMS_eel_flow = NUM_THREADS 4
 EEL_LAYOUT_PARAMS_eel_ctl = NUM_THREADS 4
 
 # Units with more ports than the die edge holds at the default two tracks
-# apart place their pins one track apart.
-EEL_LAYOUT_PINS_eel_sched = -min_distance 1 -min_distance_in_tracks
+# apart place their pins one track apart, or take a larger die.
+EEL_LAYOUT_UTIL_eel_sched = 20
 EEL_LAYOUT_PINS_eel_flow = -min_distance 1 -min_distance_in_tracks
 EEL_LAYOUT_PINS_eel_fetch = -min_distance 1 -min_distance_in_tracks
 EEL_LAYOUT_PINS_eel_regfile = -min_distance 1 -min_distance_in_tracks
@@ -64,5 +64,5 @@ export HOLD_SLACK_MARGIN = 20
 endif
 
 # floorplan and placement
-export CORE_UTILIZATION = 50
+export CORE_UTILIZATION = $(or $(EEL_LAYOUT_UTIL_$(EEL_TOP)),50)
 export PLACE_DENSITY = 0.60
