@@ -101,13 +101,13 @@ Verilator cannot count. A reachable point that is missed gets a directed test.
      - Reason
    * - every RTL file
      - A case item, if arm or else arm whose only statement is ``return``
-     - 20
+     - 19
      - Verilator 5.052 places the counter of such a block after the return, so
        the point never counts even when the block runs. A small module with a
        function whose case items each return a constant shows every item at
        zero while the same function written with assignments counts every
        item. The blocks are arms of the decode functions of
-       ``eel_decode_slot``, ``eel_ctl``, ``eel_xu`` and ``eel_xu_final``.
+       ``eel_decode_slot`` and ``eel_xu``.
    * - ``eel_decode_slot.sv``
      - Register-form arm of ``dec_alu``
      - 1
@@ -215,7 +215,7 @@ Results
 -------
 
 The figures below were measured by ``scripts/coverage.py``, the script behind
-``make coverage``. The data came from the full core suite (500 runs of the directed cases, the random programs, and the
+``make coverage``. The data came from the full core suite (514 runs of the directed cases, the random programs, and the
 injected, reset and measurement runs, all passed) and from every unit
 testbench: ``ctl`` (two and four threads), ``decode`` (decoder and fetch
 testbenches), ``du`` (with and without trace), ``flow``, ``irq``, ``regfile``
@@ -233,7 +233,7 @@ points hit over the points counted, after exclusions.
      - Branch points
      - Branch
    * - ctl
-     - 73 / 73
+     - 76 / 76
      - 100.0%
      - 70 / 70
      - 100.0%
@@ -243,14 +243,14 @@ points hit over the points counted, after exclusions.
      - 34 / 34
      - 100.0%
    * - fetch
-     - 171 / 171
+     - 172 / 172
      - 100.0%
-     - 319 / 320
-     - 99.7%
+     - 324 / 324
+     - 100.0%
    * - flow
      - 121 / 121
      - 100.0%
-     - 151 / 151
+     - 153 / 153
      - 100.0%
    * - regfile
      - 64 / 64
@@ -263,19 +263,20 @@ points hit over the points counted, after exclusions.
      - 116 / 116
      - 100.0%
    * - xu
-     - 153 / 153
+     - 178 / 178
      - 100.0%
-     - 95 / 95
+     - 82 / 82
      - 100.0%
    * - total
-     - 729 / 729
+     - 758 / 758
      - 100.0%
-     - 843 / 844
-     - 99.9%
+     - 837 / 837
+     - 100.0%
 
-Both totals meet the target. The package and ``eel_core`` hold no statements
-and have no points. ``verilator_coverage`` prints lower figures in its own
-summary because it counts every instance and the testbench code separately.
+Both totals meet the target, and no point is missed. The package and
+``eel_core`` hold no statements and have no points. ``verilator_coverage``
+prints lower figures in its own summary because it counts every instance and
+the testbench code separately.
 
 The else arm in ``eel_fetch_thread`` that is taken when a line being copied
 into the loop-start buffer is answered ERROR is reached only by the
@@ -287,8 +288,7 @@ in thread 0 and on the line after it in thread 1. The packet at the failed
 line must be presented with ``fetch_err`` at its own address and every other
 packet must match the reference walk. After a redirect to the faulting packet,
 as the exception would make, the loop must run out with a rebuilt copy, which
-is checked by a bound on the requests of the two start lines. The ``decode``
-unit built alone with the coverage shim counts the arm twice.
+is checked by a bound on the requests of the two start lines.
 
 Every cover point of the test plan was hit, the least often
 ``eel_cover.ExcFetchError`` with 12 hits. Every cover point of the RTL was hit
@@ -300,34 +300,34 @@ as well.
    * - RTL cover point
      - Hits
    * - ``eel_fetch.FeDecodePassed``
-     - 24373
+     - 25554
    * - ``eel_fetch.FeFetchPassed``
-     - 40319
+     - 43678
    * - ``eel_flow.BranchRedirect``
-     - 30061
+     - 32200
    * - ``eel_flow.DoomedPacket``
-     - 643
+     - 666
    * - ``eel_flow.LoopBothEnds``
      - 5977
    * - ``eel_flow.NextPcMismatch``
      - 6848
    * - ``eel_flow.RedirectOwed``
-     - 3204
+     - 3306
    * - ``eel_flow_commit.IrqCancel``
-     - 102
+     - 117
    * - ``eel_flow_commit.IrqKeep``
-     - 571
+     - 524
    * - ``eel_flow_commit.ParkEntry``
-     - 118
+     - 123
    * - ``eel_sched.IrqFastIssue``
      - 688
    * - ``eel_sched_irq.IrqParkEntry``
-     - 163
+     - 220
 
-In the core suite ``eel_flow_commit.IrqCancel`` is hit only by the case
-``i_irq_cancel`` (94 hits), in which interrupt lines rise at every distance
-from a packet that clears STATUS.IE. The other 8 hits come from the ``flow``
-unit testbench.
+``eel_flow_commit.IrqCancel`` is aimed at by the case ``i_irq_cancel``, in
+which interrupt lines rise at every distance from a packet that clears
+STATUS.IE, and by the ``flow`` unit testbench. The report gives the total
+over all runs only.
 
 The directed tests added for this measurement are listed below.
 
