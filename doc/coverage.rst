@@ -84,7 +84,8 @@ Exclusions
 
 ``dv/coverage/exclusions.txt`` holds one exclusion per line: a file name (or
 ``*`` for every RTL file), a Python regular expression and the reason,
-separated by a vertical bar with a space on either side. The expression is searched in the source lines of a
+separated by a vertical bar with a space on either side. The expression is
+searched in the source lines of a
 point's block, joined by single spaces, so an exclusion survives edits above
 it. Excluded points count neither as hit nor as missed, and an exclusion that
 matches no point fails the run.
