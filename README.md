@@ -131,7 +131,7 @@ Kernel outputs are also checked against NumPy fixed-point models
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
-| MAC utilization, four threads running a 16-bit FIR (32 taps, 256 outputs each) with TCM hits | at least 90% of 8 MACs per cycle | 93.7%, with no bank-conflict retry | `make measure` (`k_fir`, interleaved) |
+| MAC utilization, four threads running a 16-bit FIR (32 taps, 256 outputs each) with TCM hits | at least 90% of 8 MACs per cycle | 93.6%, with no bank-conflict retry | `make measure` (`k_fir`, interleaved) |
 | Dynamic-mode speedup, one thread running dependent ALU32 packets | at least 1.8 | 2.00 | `make measure` (`m_dyn_chain`) |
 | Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
 | Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles in both modes (36 interrupts) | `make measure` (`i_irq_latency`) |
@@ -143,7 +143,7 @@ Kernel outputs are also checked against NumPy fixed-point models
 | Check | Result | Measured by |
 |---|---|---|
 | Proofs of the reservation bound, the scoreboard and commit atomicity (two threads, eight registers), each failing on its planted fault | 4 of 4 pass | `make formal` (`doc/formal.rst`) |
-| Line and branch coverage over the unit and top-level tests, with exclusions | lines 100.0%, branches 99.9%, all 38 test-plan and 12 design cover points hit | `make coverage` (`doc/coverage.rst`) |
+| Line and branch coverage over the unit and top-level tests, with exclusions | lines 100.0% (758), branches 100.0% (837), all 38 test-plan and 12 design cover points hit | `make coverage` (`doc/coverage.rst`) |
 | Mutation table of 30 deliberate test bugs | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` (`doc/mutants.rst`) |
 | Murphi models of the memory protocol and the replay pipeline with the registered W decision | 25 of 25 runs give their expected result | `make model` (`doc/models.rst`) |
 
@@ -170,10 +170,18 @@ Kernel outputs are also checked against NumPy fixed-point models
 - Programs that take interrupts are compared with the ISS run that replays the
   RTL's interrupt positions, not between modes, because the positions depend
   on timing.
-- One branch is never taken: a loop start line answered ERROR in
-  `eel_fetch_thread`, because the instruction memory model answers ERROR by
-  address only. Three coverage exclusions cover tie-offs that only a
-  two-thread build of `eel_flow` reaches, which no testbench builds
-  (`doc/coverage.rst`).
+- Three coverage exclusions cover tie-offs that only a two-thread build of
+  `eel_flow` reaches, which no testbench builds (`doc/coverage.rst`). The
+  loop-start line answered ERROR in `eel_fetch_thread` is reached only by the
+  fetch unit testbench, because the instruction memory model of the core
+  testbench answers ERROR by address only.
+- Some rules of the specification are not checked by the core testbench. The
+  `$isunknown` assertions on the ports cannot fail under Verilator, which
+  simulates two states, so known control outputs are checked only by the
+  gate-level run in Icarus (`make gatesim`). The RETRIES counter is not
+  compared, because it cannot be derived from the port events. The AXI master
+  never has two reads or two writes outstanding, so the rule of one transfer
+  of each kind at a time is not exercised. The debug window's SCHED (C17) is
+  not compared with the mode.
 - The protocol and replay models leave out parts of the design, which
   `doc/models.rst` lists.
