@@ -124,6 +124,9 @@ other.
 
 Every program runs in interleaved and dynamic mode, with and without injected
 fetch and data retries, and each thread's commit log must equal the ISS's.
+The data memory at the end of a run must equal the image with the logged
+stores applied, and every run first reads the reset value of every control
+register (`dv/tb/README.rst`).
 Kernel outputs are also checked against NumPy fixed-point models
 (`dv/kernels`).
 
