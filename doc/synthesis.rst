@@ -312,7 +312,8 @@ Negative slack of the other paths is printed and does not fail the run.
 Results
 ~~~~~~~
 
-The closing run is ``make synth`` on the restructured core, with the trace off.
+The closing run is ``make synth`` on the restructured core after the area
+changes of ``eel_ctl`` and ``eel_xu``, with the trace off.
 No latch and no combinational loop is found, no path runs from an input port
 to an output port, and every endpoint meets the 2.5 ns clock at the slow
 corner.
@@ -325,17 +326,22 @@ corner.
    * - Worst setup slack
      - +72.6 ps
    * - Failing endpoints
-     - 0 of 23391
+     - 0 of 23329
    * - Input-to-output paths
      - 0
 
-Four units are over their cell budgets. ``eel_fetch`` holds four thread
+Two units are over their cell budgets. ``eel_fetch`` holds four thread
 front ends of about 12000 cells each, with six 128-bit lines, the loop start
 lines and 32-bit loop arithmetic per thread, and about 25000 cells of packet
 queues (nine pre-decoded packets of 478 bits). ``eel_flow`` holds about 3000
 flops, of which the running and the committed loop registers take 1024 and
-the PC, ELR, SSR and CAUSE of the four threads 512. ``eel_ctl`` and X1 of
-``eel_xu`` are within 5% of theirs.
+the PC, ELR, SSR and CAUSE of the four threads 512. ``eel_ctl`` came under its
+budget when the interrupt routing of each thread was changed from a tree of
+priority comparators to a narrowing by priority bit followed by the lowest
+line. ``eel_xu`` came under its budget when the multiply results of lanes 0
+and 1 were summed by one shared three-input adder per lane, the four SIMD
+shifters were replaced by one lane-bounded right shifter, and the SAD byte
+difference was taken from the borrow of one subtraction.
 
 .. list-table::
    :header-rows: 1
@@ -344,7 +350,7 @@ the PC, ELR, SSR and CAUSE of the four threads 512. ``eel_ctl`` and X1 of
      - Cells
      - Budget
    * - ``eel_fetch``
-     - 81783
+     - 81893
      - 30000
    * - ``eel_sched``
      - 8736
@@ -353,10 +359,10 @@ the PC, ELR, SSR and CAUSE of the four threads 512. ``eel_ctl`` and X1 of
      - 97571
      - 110000
    * - ``eel_xu`` X0
-     - 27776
+     - 23212
      - 28000
    * - ``eel_xu`` X1
-     - 28082
+     - 23397
      - 28000
    * - ``eel_du`` D0
      - 8058
@@ -365,13 +371,13 @@ the PC, ELR, SSR and CAUSE of the four threads 512. ``eel_ctl`` and X1 of
      - 8084
      - 9000
    * - ``eel_flow``
-     - 21197
+     - 21326
      - 15000
    * - ``eel_ctl``
-     - 8417
+     - 7018
      - 8000
    * - Total
-     - 289706
+     - 279297
      - 240000
 
 The table gives the worst setup path of every stage in the units that set
@@ -387,7 +393,7 @@ runs, found from the name of the end register.
      - End register
    * - S
      - ``eel_sched``
-     - 587.5
+     - 577.9
      - ``r_pkt_o`` (from ``sched_cfg_o`` of ``eel_ctl`` through the thread select)
    * - R
      - ``eel_regfile``
@@ -406,16 +412,16 @@ runs, found from the name of the end register.
      - 780.1
      - ``owed_pc_q``
    * - E1
-     - ``eel_xu`` X0
-     - 880.3
+     - ``eel_xu`` X1
+     - 838.9
      - ``e2_q``
    * - E1
      - ``eel_du`` D1
      - 1137.2
      - ``lane_e2_o``
    * - E2
-     - ``eel_xu`` X1
-     - 1174.3
+     - ``eel_xu`` X0 and X1
+     - 1184.2
      - ``e3_q``
    * - E3
      - ``eel_sched``
@@ -423,7 +429,7 @@ runs, found from the name of the end register.
      - ``wake_w_q`` (from ``dmem_wake_i``)
    * - W
      - ``eel_du`` D1
-     - 786.1
+     - 804.2
      - ``kept_q`` (response code)
    * - W
      - ``eel_regfile``
@@ -431,11 +437,11 @@ runs, found from the name of the end register.
      - ``value_q`` (commit enable)
    * - Other
      - ``eel_flow``
-     - 317.3
+     - 308.8
      - ``fast_q`` (from ``sched_cfg_o``)
    * - Other
      - ``eel_fetch``
-     - 519.8
+     - 510.2
      - ``next_low_q``
    * - Output
      - ``eel_fetch``
@@ -450,9 +456,9 @@ runs, found from the name of the end register.
    * - Load data to the E1 operands
      - 641.6
    * - Retry code to the commit enables
-     - 810.2
+     - 834.8
    * - Response code to the DU replay entries
-     - 786.1
+     - 804.2
 
 History
 ~~~~~~~
@@ -485,6 +491,10 @@ the issue events are registered before the counters.
      - +72.6
      - 0 of 23391
      - 289706
+   * - After the area changes of ``eel_ctl`` and ``eel_xu``
+     - +72.6
+     - 0 of 23329
+     - 279297
 
 Layout
 ------

@@ -141,7 +141,7 @@ Kernel outputs are also checked against NumPy fixed-point models
 | Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +72.6 ps, no failing endpoint, no input-to-output path | `make synth` |
 | Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | `eel_du` and `eel_ctl` routed with no DRC violation but missing on slack, the other five not run | `make pnr` |
 | Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` passes in both modes, every control output known after reset | `make gatesim` |
-| Cells at full size with the trace off | about 240k, per unit as in `doc/synthesis.rst` | 289.7k; over budget: `eel_fetch` 81.8k (30k), `eel_flow` 21.2k (15k), `eel_ctl` 8.4k (8k), `eel_xu` X1 28.1k (28k) | `make synth` |
+| Cells at full size with the trace off | about 240k, per unit as in `doc/synthesis.rst` | 279.3k; over budget: `eel_fetch` 81.9k (30k), `eel_flow` 21.3k (15k); `eel_xu` 23.2k and 23.4k (28k), `eel_ctl` 7.0k (8k) | `make synth` |
 
 | Check | Result | Measured by |
 |---|---|---|
@@ -152,14 +152,14 @@ Kernel outputs are also checked against NumPy fixed-point models
 
 ## Known issues
 
-- Four units are over their cell budgets at full size (`make synth`,
-  `doc/synthesis.rst`). `eel_fetch` has 81.8k cells against 30k: its four
-  thread front ends take about 12k each (six 128-bit lines, the loop start
-  lines and 32-bit loop arithmetic per thread) and its nine queued
-  pre-decoded packets about 25k. Reaching the budget needs line storage shared
-  by the threads. `eel_flow` has 21.2k against 15k, mostly about 3000 flops of
-  which the running and committed loop registers take 1024. `eel_ctl` (8.4k
-  against 8k) and `eel_xu` X1 (28.1k against 28k) are within 5%.
+- Two units are over their cell budgets (`make synth`, `doc/synthesis.rst`).
+  `eel_fetch` has 81.9k cells against 30k: its four thread front ends take
+  about 12k each (six 128-bit lines, the loop start lines and 32-bit loop
+  arithmetic per thread) and its nine queued pre-decoded packets about 25k.
+  Reaching the budget needs line storage shared by the threads. `eel_flow`
+  has 21.3k against 15k, mostly about 3000 flops of which the running and
+  committed loop registers take 1024. The full core has 279.3k cells against
+  about 240k.
 - Layout sign-off is open (`make pnr`, `doc/synthesis.rst`). Of the seven
   units only `eel_du` and `eel_ctl` have been laid out. Both route every net
   with no DRC violation and both miss on slack: `eel_du` by 5.1 ps of setup at
