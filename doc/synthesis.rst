@@ -664,12 +664,11 @@ the TCM and the L2.
    * - Memory words
      - The image with the stores of the simulator log applied
 
-The check was run on the netlist of the closing synthesis of the
-restructured core (289706 cells, trace off), with ``make gatesim`` (mode 0)
-and ``dv/gate/run.py --netlist ... --mode 1``. Icarus takes about 1 minute to
-compile it and 7 minutes to simulate the case, with 1.7 GB of memory. The
-netlist of the core before the restructure passed the same case in both modes
-(756 and 716 cycles).
+The check was run on the netlist of the closing synthesis (279297 cells,
+trace off), with ``make gatesim`` (mode 0) and ``dv/gate/run.py --netlist ...
+--mode 1``. Icarus takes about 1 minute to compile it and 7 minutes to
+simulate the case, with 1.7 GB of memory. The netlists of the core before the
+area changes and before the restructure passed the same case in both modes.
 
 .. list-table::
    :header-rows: 1
@@ -682,9 +681,9 @@ netlist of the core before the restructure passed the same case in both modes
      - 0
      - 764
      - Pass. Every control output is known from the first cycle after reset,
-       the four threads wait by cycle 256, and the PCs, the registers the
-       threads write and the memory words match the simulator.
+       and the PCs, the registers the threads write and the memory words
+       match the simulator.
    * - ``four_threads``
      - 1
      - 732
-     - Pass, as in mode 0. The four threads wait by cycle 226.
+     - Pass, as in mode 0.
