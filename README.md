@@ -88,25 +88,24 @@ recompiles little more than the files that its change touches, and its
 compiler outputs are removed once its verdict is in, so the thirty mutants do
 not hold thirty builds on disk. The four proofs run in parallel.
 
-| Target | 2 cores | 8 cores |
-|---|---|---|
-| `lint` | 15 s | 15 s |
-| `test` | 437 s | 337 s |
-| `elab` | 7 s | 8 s |
-| `formal` | 51 s | 44 s |
-| `coverage` | 604 s | 396 s |
-| `mutants` | 454 s | 153 s |
-| total | 1568 s | 953 s |
+| Target | 2 cores |
+|---|---|
+| `lint` | 14 s |
+| `test` | 519 s |
+| `elab` | 8 s |
+| `formal` | 49 s |
+| `coverage` | 680 s |
+| `mutants` | 430 s |
+| total | 1700 s |
 
 Each figure is the wall time of one target, run in the order of the test
-command from a fresh clone in one build folder with an empty HOME, once pinned
-to two cores with `taskset -c 0,1` and once on all eight cores of the
-development machine. The tools were already installed, so the install step of
-`.ci/run` is not included. Two layout runs and a gate-level simulation shared
-the machine during both runs, so the figures are pessimistic. The longest
-chain of `make test` and `make coverage` is the register file unit testbench,
-whose two configurations each build and then run 100,000 cycles one after the
-other.
+command from a fresh clone in one build folder with an empty HOME, pinned to
+two cores with `taskset -c 0,1`. The tools were already installed, so the
+install step of `.ci/run` is not included. Three layout runs and a
+gate-level simulation shared the machine, so the figures are pessimistic. The
+longest chain of `make test` and `make coverage` is the register file unit
+testbench, whose two configurations each build and then run 100,000 cycles
+one after the other.
 
 ## Features
 
