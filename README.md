@@ -136,11 +136,22 @@ Kernel outputs are also checked against NumPy fixed-point models
 | MAC utilization, four threads running a 16-bit FIR (32 taps, 256 outputs each) with TCM hits | at least 90% of 8 MACs per cycle | 93.6%, with no bank-conflict retry | `make measure` (`k_fir`, interleaved) |
 | Dynamic-mode speedup, one thread running dependent ALU32 packets | at least 1.8 | 2.00 | `make measure` (`m_dyn_chain`) |
 | Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
-| Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles in both modes (36 interrupts) | `make measure` (`i_irq_latency`) |
+| Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in interleaved and 8 in dynamic mode) | `make measure` (`i_irq_latency`) |
 | Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +72.6 ps, no failing endpoint, no input-to-output path | `make synth` |
 | Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | `eel_du` and `eel_ctl` routed with no DRC violation but missing on slack, the other five not run | `make pnr` |
 | Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` passes in both modes, every control output known after reset | `make gatesim` |
-| Cells at full size with the trace off | about 240k, per unit as in `doc/synthesis.rst` | 279.3k; over budget: `eel_fetch` 81.9k (30k), `eel_flow` 21.3k (15k); `eel_xu` 23.2k and 23.4k (28k), `eel_ctl` 7.0k (8k) | `make synth` |
+| Cells at full size with the trace off | about 240k | 279.3k, per unit below | `make synth` |
+
+| Unit | Cells (`make synth`) | Budget |
+|---|---|---|
+| `eel_fetch` | 81893 | 30000, over |
+| `eel_sched` | 8736 | 10000 |
+| `eel_regfile` | 97571 | 110000 |
+| `eel_xu` X0, X1 | 23212, 23397 | 28000 each |
+| `eel_du` D0, D1 | 8058, 8084 | 9000 each |
+| `eel_flow` | 21326 | 15000, over |
+| `eel_ctl` | 7018 | 8000 |
+| total | 279297 | about 240000, over |
 
 | Check | Result | Measured by |
 |---|---|---|
