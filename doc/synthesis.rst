@@ -501,39 +501,53 @@ Layout
 
 ``make pnr`` lays out each unit alone with the stock flow, from synthesis of
 the unit through floorplan, placement, clock tree, global and detailed
-routing, fill and the final report with extracted parasitics. The full core,
-and the register file at full size, are far past what the router handles on
-the design machines, so the register file is laid out at reduced size and
-every other unit at full size. ``PNR_UNITS`` selects units, for example
-``make pnr PNR_UNITS=eel_du``. Each unit runs with ``EEL_LAYOUT=1`` and
-``NUM_CORES=2``, and its results are placed in
-``build/pnr/{results,reports,logs}/asap7/UNIT/base``.
+routing, fill and the final report with extracted parasitics. The full core is
+far past what the router handles on the design machines, so layout runs unit
+by unit from one configuration and one constraint file. ``PNR_UNITS`` selects
+units, for example ``make pnr PNR_UNITS=eel_du``, and ``PNR_CORES`` the
+threads of each run (2 by default). Each unit runs with ``EEL_LAYOUT=1``, and
+its results are placed in ``build/pnr/{results,reports,logs}/asap7/UNIT/base``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Parameters
+     - Cells after synthesis of the unit
    * - ``eel_regfile``
      - ``NUM_THREADS`` = 2, ``NUM_GPRS`` = 16
+     - 64621
    * - ``eel_xu``
      - ``SLOT`` = 0
+     - 23371
    * - ``eel_du``
      - ``PORT`` = 0
-   * - ``eel_fetch``, ``eel_sched``, ``eel_flow``, ``eel_ctl``
+     - 8058
+   * - ``eel_fetch``
      - ``NUM_THREADS`` = 4
+     - 81893 (60803 at ``NUM_THREADS`` = 2)
+   * - ``eel_sched``, ``eel_flow``, ``eel_ctl``
+     - ``NUM_THREADS`` = 4
+     - 8736, 21326, 7018
 
 The floorplan is sized for 50% utilization and placement aims at a density of
-0.60. Both corners are defined (``CORNERS`` = WC BC, the SS and FF libraries),
-and the flow repairs setup and hold against both. The ports take the unit
-budgets of ``syn/constraint.sdc``, and reset is timed, so recovery and removal
-are checked once the reset net has been buffered in placement.
+0.60. ``eel_sched`` has 2809 ports, more than the edge of that die holds at
+the default spacing of two tracks, so its floorplan is sized for 20%
+utilization. ``eel_flow``, ``eel_fetch`` and ``eel_regfile`` place their pins
+one track apart instead. Both corners are defined (``CORNERS`` = WC BC, the
+SS and FF libraries), and the flow repairs setup and hold against both, aiming
+20 ps past zero (``SETUP_SLACK_MARGIN`` and ``HOLD_SLACK_MARGIN``) because
+detailed routing and the extracted parasitics take some slack back after the
+last repair. The ports take the unit budgets of ``syn/constraint.sdc``, and
+reset is timed, so recovery and removal are checked once the reset net has
+been buffered in placement.
 
 ``syn/pnr_report.py`` checks every unit and prints one line per unit and
 corner. The flow's own final report gives the worst corner only, so the script
 also loads the final database with its extracted parasitics
 (``6_final.odb``, ``6_final.spef``) through the flow's ``run`` target and
-times each corner on its own. A unit fails when:
+times each corner on its own. It names up to five failing paths per corner
+and check. A unit fails when:
 
 * a stage log is missing or left as ``.tmp.log`` (a failed stage), or a final
   result is missing,
@@ -549,10 +563,19 @@ The flow warns (STA-1111) that the XOR, XNOR and half-adder arcs of the fast
 library do not match those of the slow library. The warning comes from the
 platform's libraries and is left as it is.
 
-Two units of the restructured core have been laid out with ``make pnr``,
-with the budgets derived from its closing synthesis. Both complete every stage
-with every net routed and no router DRC violation, and both fail on slack.
-The other five units have not been run.
+Results
+~~~~~~~
+
+Five units have been laid out with ``make pnr`` on the current sources, with
+the budgets of the closing synthesis taken before the area changes of
+``eel_ctl`` and ``eel_xu``. Every run completes every stage with every net
+routed and no router DRC violation. ``eel_du``, ``eel_ctl`` and ``eel_xu``
+meet setup and hold at both corners. ``eel_sched`` and ``eel_flow`` miss on
+setup, and ``eel_sched`` also by 4.7 ps of hold at BC. ``eel_fetch`` and
+``eel_regfile`` have not been laid out. At 81893 and 64621 cells (60803 for
+``eel_fetch`` at two threads), each would need about 20 GB and more than two
+hours in the flow, and the design machines have 24 GiB, shared with every
+other run.
 
 .. list-table::
    :header-rows: 1
@@ -567,50 +590,128 @@ The other five units have not been run.
      - Failing
    * - ``eel_du`` (``make pnr PNR_UNITS=eel_du``)
      - WC
-     - 10136
-     - 1132.0
-     - -5.1
-     - 2
-     - 16.8
+     - 10803
+     - 1177.2
+     - +22.2
+     - 0
+     - +37.3
      - 0
    * - ``eel_du``
      - BC
-     - 10136
-     - 1132.0
-     - 32.2
+     - 10803
+     - 1177.2
+     - +176.0
      - 0
-     - -4.7
-     - 4
+     - +16.6
+     - 0
    * - ``eel_ctl`` (``make pnr PNR_UNITS=eel_ctl``)
      - WC
-     - 10543
-     - 1178.4
-     - -122.1
-     - 80
-     - 18.3
+     - 9767
+     - 1092.3
+     - +13.1
+     - 0
+     - +41.2
      - 0
    * - ``eel_ctl``
      - BC
-     - 10543
-     - 1178.4
-     - 18.9
+     - 9767
+     - 1092.3
+     - +158.3
      - 0
-     - 7.7
+     - +32.4
+     - 0
+   * - ``eel_xu`` (``make pnr PNR_UNITS=eel_xu``)
+     - WC
+     - 26653
+     - 2914.5
+     - +29.7
+     - 0
+     - +55.2
+     - 0
+   * - ``eel_xu``
+     - BC
+     - 26653
+     - 2914.5
+     - +161.5
+     - 0
+     - +23.4
+     - 0
+   * - ``eel_sched`` (``make pnr PNR_UNITS=eel_sched``)
+     - WC
+     - 21103
+     - 1927.3
+     - -138.2
+     - 261
+     - +39.0
+     - 0
+   * - ``eel_sched``
+     - BC
+     - 21103
+     - 1927.3
+     - -67.6
+     - 5
+     - -4.7
+     - 1
+   * - ``eel_flow`` (``make pnr PNR_UNITS=eel_flow``)
+     - WC
+     - 30204
+     - 3290.5
+     - -106.7
+     - 349
+     - +49.5
+     - 0
+   * - ``eel_flow``
+     - BC
+     - 30204
+     - 3290.5
+     - -16.7
+     - 1
+     - +19.7
      - 0
 
-The setup misses of ``eel_ctl`` run from its ``run_ctl_o`` flops straight to
-the port. The split gives the driving side a share in proportion to its
-logic, and a flop output has almost none, so the port keeps an output delay of
-2403 ps and the unit 97 ps for the clock-to-output delay and the buffering of
-a net with a high fanout. A minimum share for the driving side of a
-flop-driven port is needed in ``syn/budget.py``. The hold misses of
-``eel_du`` are on the path through the unit from ``preds_i`` to
-``cmp_e1_o`` at the fast corner.
+The setup misses of ``eel_flow`` fall in two groups. 346 endpoints are
+outputs driven straight from flops (``run_o``, ``evb_o``, ``pc_o``,
+``wdec_q_o``, ``irq_ie_o``, ``flow_res_o`` and ``redirect_o``), which miss by
+up to 91.1 ps at WC. Their budgets keep the floor of 300 ps, but a unit laid
+out alone times its ports against the ideal clock while the launching flops
+see the unit's own clock tree, 178 ps to 189 ps of insertion delay in
+``eel_flow``, before a clock-to-output delay of about 100 ps and an output
+buffer. In the core the flops at the other end of these nets sit on the same
+balanced tree. The input ports gain the same amount in every unit, so the
+results of every unit are pessimistic on outputs and optimistic on inputs by
+about its insertion delay. A second attempt would time the ports of every
+unit against a virtual clock that carries the insertion delay of the tree.
 
-Before the restructure, ``eel_du`` was laid out twice from the old sources.
-Both runs routed without a DRC violation, and both failed on the budget of
-``stat_w_o``, which carried the old core's input-to-output miss (-328.9 ps and
-then -53.6 ps of setup slack at WC, -4.4 ps and -4.5 ps of hold slack at BC).
+The other three endpoints are paths through the unit, the worst from
+``misalign_e1_i`` to ``req_ok_e1_o`` (-106.7 ps at WC and -16.7 ps at BC),
+an OR and a NOR of 164 ps between the port buffers. The budgets of the two
+ports come from different worst paths and leave it 57 ps: the input from a
+path that ends at a flop of ``eel_flow``, and the output from the floor that
+``eel_du`` keeps on the other side.
+
+``eel_sched`` misses by 138.2 ps of setup at WC (261 endpoints) and 67.6 ps
+at BC (5), and by 4.7 ps of hold at BC on one path from ``run_ctl_i`` to
+``fetch_en_o``. 157 endpoints are outputs driven straight from flops
+(``r_pkt_o``, ``state_o``, ``pipe_o``), as in ``eel_flow``. 60 are the S-stage
+select from ``head_pkt_i`` into the ``r_pkt_o`` flops, and 44 run through the
+unit, the worst from ``run_ctl_i`` to ``fetch_en_o``. The die of ``eel_sched``
+is sized for 20% utilization to hold its 2809 ports two tracks apart, and the
+flow buffered the longer wires, so the unit has 21103 cells after layout
+against 8736 after synthesis. The first run of ``eel_sched`` stopped at pin
+placement, because the ports did not fit the edge of a die sized for 50%
+utilization, and is not counted as an attempt. The first counted attempt
+placed the pins one track apart and stopped in global routing with
+congestion at the die edge. The table gives the second.
+
+``eel_du`` and ``eel_ctl`` were laid out once before on the restructured
+core, before the per-bit budgets, the floor and the repair margin. Both
+routed with no DRC violation and missed on slack: ``eel_du`` by 5.1 ps of
+setup at WC and 4.7 ps of hold at BC on the path from ``preds_i`` to
+``cmp_e1_o``, and ``eel_ctl`` by 122.1 ps of setup at WC on flop-to-port
+paths whose budget left the unit 97 ps. The table gives their second
+attempts. Before the restructure, ``eel_du`` was laid out twice from the old
+sources, and both runs failed on the budget of ``stat_w_o``, which carried
+the old core's input-to-output miss.
 
 Gate-level check
 ----------------

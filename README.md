@@ -138,7 +138,7 @@ Kernel outputs are also checked against NumPy fixed-point models
 | Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
 | Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in interleaved and 8 in dynamic mode) | `make measure` (`i_irq_latency`) |
 | Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +72.6 ps, no failing endpoint, no input-to-output path | `make synth` |
-| Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | `eel_du` and `eel_ctl` routed with no DRC violation but missing on slack, the other five not run | `make pnr` |
+| Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | met by `eel_du`, `eel_ctl` and `eel_xu`; `eel_sched` (-138.2 ps) and `eel_flow` (-106.7 ps) routed with no DRC violation but miss on setup at WC; `eel_fetch` and `eel_regfile` not run | `make pnr` |
 | Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` passes in both modes, every control output known after reset | `make gatesim` |
 | Cells at full size with the trace off | about 240k | 279.3k, per unit below | `make synth` |
 
@@ -170,12 +170,23 @@ Kernel outputs are also checked against NumPy fixed-point models
   has 21.3k against 15k, mostly about 3000 flops of which the running and
   committed loop registers take 1024. The full core has 279.3k cells against
   about 240k.
-- Layout sign-off is open (`make pnr`, `doc/synthesis.rst`). Of the seven
-  units only `eel_du` and `eel_ctl` have been laid out. Both route every net
-  with no DRC violation and both miss on slack: `eel_du` by 5.1 ps of setup at
-  WC and 4.7 ps of hold at BC, `eel_ctl` by 122.1 ps of setup at WC on
-  flop-to-port paths whose unit budget leaves it 97 ps. The other five units
-  have not been run.
+- Layout sign-off is not met (`make pnr`, `doc/synthesis.rst`). `eel_du`,
+  `eel_ctl` and `eel_xu` are routed with no DRC violation and meet setup and
+  hold at both corners. `eel_sched` (second attempt) misses by 138.2 ps of
+  setup at WC, 67.6 ps at BC and 4.7 ps of hold at BC, and `eel_flow` (first
+  attempt) by 106.7 ps of setup at WC and 16.7 ps at BC, both fully routed
+  with no DRC violation. Most failing endpoints are outputs driven straight
+  from flops, which lose the insertion delay of the unit's own clock tree
+  (178 ps to 189 ps in `eel_flow`) because a unit laid out alone times its
+  ports against the ideal clock. The rest are the S-stage select of
+  `eel_sched` (`head_pkt_i` into `r_pkt_o`) and paths through a unit whose
+  input and output budgets come from different worst paths (`run_ctl_i` to
+  `fetch_en_o` in `eel_sched`, `misalign_e1_i` to `req_ok_e1_o` in
+  `eel_flow`). The same clock effect makes every unit's input paths
+  optimistic by about its insertion delay. `eel_fetch` (81.9k cells, 60.8k at
+  two threads) and `eel_regfile` (64.6k cells at two threads and 16
+  registers) have not been laid out, because each would need about 20 GB and
+  more than two hours on the 24 GiB design machines.
 - The fetch and decode fairness bound is stated in grants and checked by
   assertions in `eel_fetch` in every simulation. The top-level measurement
   (`m_fetch_fair`) reports the longest waits in cycles without a bound,
