@@ -102,7 +102,9 @@ Each figure is the wall time of one target, run in the order of the test
 command from a fresh clone in one build folder with an empty HOME, pinned to
 two cores with `taskset -c 0,1`. The tools were already installed, so the
 install step of `.ci/run` is not included. Three layout runs and a
-gate-level simulation shared the machine, so the figures are pessimistic. The
+gate-level simulation shared the machine, so the figures are pessimistic.
+The whole of `.ci/run`, install check included, took 812 s on the eight cores
+of the development machine beside one layout run. The
 longest chain of `make test` and `make coverage` is the register file unit
 testbench, whose two configurations each build and then run 100,000 cycles
 one after the other.
