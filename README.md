@@ -164,6 +164,9 @@ Kernel outputs are also checked against NumPy fixed-point models
 
 ## Known issues
 
+The core has not been released. A release also passes `make pnr` for every
+unit, which the layout item below does not yet meet.
+
 - Two units are over their cell budgets (`make synth`, `doc/synthesis.rst`).
   `eel_fetch` has 81.9k cells against 30k: its four thread front ends take
   about 12k each (six 128-bit lines, the loop start lines and 32-bit loop
