@@ -4,6 +4,21 @@ set layout [expr {[info exists ::env(EEL_LAYOUT)] && $::env(EEL_LAYOUT) eq "1"}]
 
 create_clock -name clk -period $clk_period [get_ports clk_i]
 
+# clock uncertainty
+# Setup is charged the clock jitter and, while the clock is ideal, an estimate
+# of the skew of the tree to come. Hold is charged the skew estimate only,
+# because jitter moves both edges of a hold check together. syn/post_cts.tcl
+# drops the skew terms once the tree is built and its skew is timed.
+set clk_jitter 20
+set clk_skew_setup 30
+set clk_skew_hold 20
+set_clock_uncertainty -setup [expr {$clk_jitter + $clk_skew_setup}] [get_clocks clk]
+set_clock_uncertainty -hold $clk_skew_hold [get_clocks clk]
+
+# drive and load at the core boundary
+set core_input_transition 40
+set core_output_load 4
+
 # core ports
 set core_input_max [expr {0.40 * $clk_period}]
 set core_input_min 0
@@ -2172,6 +2187,8 @@ if {$design eq "eel_core"} {
   set_input_delay -clock clk -min $core_input_min [all_inputs -no_clocks]
   set_output_delay -clock clk -max $core_output_max [all_outputs]
   set_output_delay -clock clk -min $core_output_min [all_outputs]
+  set_input_transition $core_input_transition [all_inputs -no_clocks]
+  set_load $core_output_load [all_outputs]
 
   # No input may reach an output in the same cycle. The limit of 0 ps is
   # below any input delay, so every such path fails and is reported. Reset
