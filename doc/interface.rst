@@ -75,6 +75,31 @@ Parameters and ports
 The struct types are defined in ``eel_pkg``. Response codes are
 ``RSP_OK`` (0), ``RSP_RETRY`` (1) and ``RSP_ERROR`` (2).
 
+Port timing
+~~~~~~~~~~~
+
+Every port is synchronous to ``clk_i`` and is timed against it with the
+budgets below, which the SoC must meet. No input reaches an output in the same
+cycle, so every output depends only on flops of the core.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock period
+     - 2500 ps (400 MHz)
+   * - Clock uncertainty before the clock tree is built
+     - 50 ps for setup (20 ps of jitter, 30 ps of skew), 20 ps for hold
+   * - Input arrival after the clock edge
+     - 0 ps to 1000 ps
+   * - Output required before the next clock edge
+     - 1000 ps, with no hold requirement beyond 0 ps
+   * - Transition at every input
+     - 40 ps
+   * - Load on every output
+     - 4 fF
+
 Fetch port
 ----------
 
