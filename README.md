@@ -122,7 +122,7 @@ then run 100,000 cycles one after the other.
 | ALU32 in every slot; SIMD, multiplies, dot product, sliding-window FIR, complex multiply, LMS multiply-accumulate, SAD, ACS with HIST in X0 and X1 | `eel_xu`, `eel_alu32` | `alu32`, `xu`, `c_acs_x0`, the six kernels `k_*` |
 | Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*`, `c_fault_entry_clear`, `c_replay_other_thread` |
 | Conditions and one-level `.new` predicates, branches, compare-and-jump, two loop levels, precise exceptions, trap and rte, wait, commit trace (with `TRACE` set) | `eel_flow` | `pred_new`, `c_new_disabled_producer`, `c_pred_new_disabled`, `flow`, `c_loop_end_branch`, `trap`, `misalign`, `data_error`, `c_error_beats_retry` |
-| Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel` and `i_irq_wake_pulse` included), `i_grant_vector_evb`, `i_grant_vector_axi`, `i_grant_vector_writepass`, `i_grant_entry_memop`, `i_grant_vector_memop` (fails, see `dv/tests/known_issues.txt`), `a_irq_route`, `a_irq_route_busy` |
+| Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel` and `i_irq_wake_pulse` included), `i_grant_vector_evb`, `i_grant_vector_axi`, `i_grant_vector_writepass`, `i_grant_vector_loop`, `i_grant_entry_memop`, `i_grant_vector_memop` (fails, see `dv/tests/known_issues.txt`), `a_irq_route`, `a_irq_route_busy` |
 | AXI4-Lite control port: thread start, halt, resume, step, debug window, performance counters, one read and one write at a time | `eel_ctl` | `a_step`, `a_resume`, `a_debug_regs`, `a_debug_sched`, `a_grant_debug_memop`, `a_perf_clear`, halt and mode-change runs, second-transfer runs of the `a_` cases, error responses and every performance counter in every run |
 
 Every program runs in interleaved and dynamic mode, with and without injected
