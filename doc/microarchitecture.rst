@@ -878,3 +878,72 @@ enable, a pair flag and a register id.
        reads it. ``d`` = Rdd or Rd with ``d_long`` set, or ``pd`` with
        ``pd_long`` for vector compares. ``usr_wr`` marks an instruction that
        can saturate, and ``hist_wr`` vacs.
+
+Datapath assertions
+-------------------
+
+``eel_alu32``, ``eel_xu_simd``, ``eel_xu_reduce`` and ``eel_xu_final`` are
+combinational and have no clock, so the clocked macros of ``eel_assert.svh``
+cannot be used in them. Their invariants are deferred immediate assertions
+(``assert final``) under ``ifndef SYNTHESIS``. Each holds for any input, so
+none depends on a valid bit, and each is evaluated whenever an input changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Assertion
+     - Invariant
+   * - ``eel_alu32``
+     - ``AluResultOrPred``
+     - An operation gives a register result or a predicate, never both
+   * - ``eel_alu32``
+     - ``AluHighHalfOnlyComb``
+     - Only combine drives bits 63:32 of the result
+   * - ``eel_alu32``
+     - ``AluCompareWhole``
+     - A compare writes 0x00 or 0xFF
+   * - ``eel_alu32``
+     - ``AluCompareMatchesAdder``
+     - The equality comparator agrees with a zero difference from the adder
+   * - ``eel_alu32``
+     - ``AluShiftFill``, ``AluShiftByZero``
+     - The bits that a shift empties are zero, or the sign for an arithmetic
+       right shift, and a shift by zero returns the operand
+   * - ``eel_alu32``
+     - ``AluMinMaxBound``
+     - min and max results are bounded by both operands in the signedness of
+       the operation
+   * - ``eel_xu_simd``
+     - ``SimdShiftInLane``
+     - The shift amount is below the lane width
+   * - ``eel_xu_simd``
+     - ``SimdShiftFill``, ``SimdShiftByZero``
+     - The same as for ALU32, per lane, with the amount taken from the low
+       bits of ``b`` for the lane size
+   * - ``eel_xu_simd``
+     - ``SimdPredOnlyCompare``, ``SimdPredLaneWhole``
+     - Only vector compares drive the predicate, and every byte of a lane
+       carries the same bit
+   * - ``eel_xu_simd``
+     - ``SimdSatOnlyClamped``
+     - The saturation flag needs the sat bit and a lane at the limit on the
+       side of its exact sum
+   * - ``eel_xu_reduce``
+     - ``ReduceRoundHalfUnit``, ``ReduceUpperRoundHalfUnit``
+     - Every lane sum differs from the exact sum of its products and
+       accumulator by at most 0x8000, half a unit of the bits kept
+   * - ``eel_xu_reduce``
+     - ``ReduceAcsSelectsLarger``, ``ReduceHistShift``
+     - vacs keeps the larger signed metric of each pair, and HIST moves up by
+       exactly two bits, or not at all for other operations
+   * - ``eel_xu_final``
+     - ``FinalSatOnlyClamped``
+     - The saturation flag needs a result lane at the limit on the side of its
+       unclamped value
+   * - ``eel_xu_final``
+     - ``FinalSatEnabled``
+     - Only cmpy and lmsmac saturate without the sat bit
+   * - ``eel_xu_final``
+     - ``FinalHighHalfZero``
+     - cmpy, lmsmac and mpyi give zero in bits 63:32

@@ -93,4 +93,51 @@ module eel_alu32
     endcase
   end
 
+`ifndef SYNTHESIS
+  /* verilator coverage_off */
+  // invariants
+  logic signed [31:0] low_signed;
+  logic signed [31:0] a_signed;
+  logic signed [31:0] b_signed;
+  logic               shifting;
+  logic        [31:0] vacated;
+  logic        [31:0] fill;
+  logic               bound_ok;
+
+  assign shifting = (op == ALU_SLL) | (op == ALU_SRL) | (op == ALU_SRA);
+  assign vacated = (op == ALU_SLL) ? ~(32'hFFFF_FFFF << shamt) : ~(32'hFFFF_FFFF >> shamt);
+  assign fill = {32{(op == ALU_SRA) & a_i[31]}} & vacated;
+
+  assign low_signed = low;
+  assign a_signed = a_i;
+  assign b_signed = b_i;
+  assign bound_ok = (op == ALU_MIN && low_signed <= a_signed && low_signed <= b_signed)
+      || (op == ALU_MAX && low_signed >= a_signed && low_signed >= b_signed)
+      || (op == ALU_MINU && low <= a_i && low <= b_i)
+      || (op == ALU_MAXU && low >= a_i && low >= b_i);
+
+  AluResultOrPred :
+  assert final (low == '0 || pred_o == '0)
+  else $error("assertion %s failed in %m", "AluResultOrPred");
+  AluHighHalfOnlyComb :
+  assert final (op == ALU_COMB || result_o[63:32] == '0)
+  else $error("assertion %s failed in %m", "AluHighHalfOnlyComb");
+  AluCompareWhole :
+  assert final (!(op inside {ALU_CMPEQ, ALU_CMPGT, ALU_CMPGTU}) || pred_o inside {8'h00, 8'hFF})
+  else $error("assertion %s failed in %m", "AluCompareWhole");
+  AluCompareMatchesAdder :
+  assert final (!invert || ((sum == '0) == eq))
+  else $error("assertion %s failed in %m", "AluCompareMatchesAdder");
+  AluShiftFill :
+  assert final (!shifting || (low & vacated) == fill)
+  else $error("assertion %s failed in %m", "AluShiftFill");
+  AluShiftByZero :
+  assert final (!shifting || shamt != '0 || low == a_i)
+  else $error("assertion %s failed in %m", "AluShiftByZero");
+  AluMinMaxBound :
+  assert final (!(op inside {ALU_MIN, ALU_MAX, ALU_MINU, ALU_MAXU}) || bound_ok)
+  else $error("assertion %s failed in %m", "AluMinMaxBound");
+  /* verilator coverage_on */
+`endif
+
 endmodule

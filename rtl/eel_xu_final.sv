@@ -94,4 +94,38 @@ module eel_xu_final
 
   assign sat_o = |changed;
 
+`ifndef SYNTHESIS
+  /* verilator coverage_off */
+  // invariants
+  logic [3:0] half_clamped;
+  logic [1:0] word_clamped;
+  logic       clamp_seen;
+
+  // a clamped lane sits at the limit on the side of its unclamped value
+  for (genvar k = 0; k < 4; k++) begin : g_half_clamped
+    assign half_clamped[k] = result_o[k*16+:16] == (part[k][PartW-1] ? 16'h8000 : 16'h7FFF);
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_word_clamped
+    logic [31:0] limit_value;
+    assign limit_value = part[k][PartW-1] ? 32'h8000_0000 : 32'h7FFF_FFFF;
+    assign word_clamped[k] = result_o[k*32+:32] == limit_value;
+  end
+
+  assign clamp_seen = (op == XU_VMPYH && half_clamped != '0)
+      || ((op == XU_CMPY || op == XU_LMSMAC) && half_clamped[1:0] != '0)
+      || ((op == XU_VMPYWH || op == XU_VFIR) && word_clamped != '0);
+
+  FinalSatOnlyClamped :
+  assert final (!sat_o || clamp_seen)
+  else $error("assertion %s failed in %m", "FinalSatOnlyClamped");
+  FinalSatEnabled :
+  assert final (!sat_o || sat_en_i || op == XU_CMPY || op == XU_LMSMAC)
+  else $error("assertion %s failed in %m", "FinalSatEnabled");
+  FinalHighHalfZero :
+  assert final (!(op inside {XU_CMPY, XU_LMSMAC, XU_MPYI}) || result_o[63:32] == '0)
+  else $error("assertion %s failed in %m", "FinalHighHalfZero");
+  /* verilator coverage_on */
+`endif
+
 endmodule

@@ -170,4 +170,69 @@ module eel_xu_reduce
 
   assign sat_o = (op == XU_LMSMAC) & |clamp;
 
+`ifndef SYNTHESIS
+  /* verilator coverage_off */
+  // invariants
+  localparam logic signed [PartW-1:0] HalfUnit = PartW'('h8000);
+
+  logic        [3:0][ PartW-1:0] extended;
+  logic        [3:0][ PartW-1:0] scaled;
+  logic        [1:0][ PartW-1:0] cmpy_exact;
+  logic        [1:0][ PartW-1:0] exact;
+  logic        [1:0][ PartW-1:0] error;
+  logic        [1:0]             lane_rounds;
+  logic        [1:0][UpperW-1:0] upper_error;
+  logic signed [1:0][      15:0] best;
+
+  for (genvar k = 0; k < 4; k++) begin : g_scaled
+    assign extended[k] = PartW'($signed(product_i[k]));
+    assign scaled[k]   = extended[k] << fractional;
+  end
+
+  assign cmpy_exact[0] = conjugate ? extended[0] + extended[1] : extended[0] - extended[1];
+  assign cmpy_exact[1] = conjugate ? extended[3] - extended[2] : extended[3] + extended[2];
+
+  // the lane sum before rounding, and what rounding added to it
+  for (genvar k = 0; k < 2; k++) begin : g_lane
+    logic [PartW-1:0] fir_acc;
+    logic [PartW-1:0] lms_acc;
+
+    assign fir_acc = {PartW{accumulate}} & PartW'($signed(acc_i[k*32+:32]));
+    assign lms_acc = PartW'($signed(acc_i[k*16+:16])) << 16;
+
+    always_comb begin
+      unique case (op)
+        XU_VMPYH:  exact[k] = scaled[k];
+        XU_VMPYWH: exact[k] = (scaled[2*k+1] << 16) + scaled[2*k];
+        XU_VFIR:   exact[k] = scaled[2*k] + scaled[2*k+1] + fir_acc;
+        XU_CMPY:   exact[k] = cmpy_exact[k] << 1;
+        XU_LMSMAC: exact[k] = (extended[k] << 1) + lms_acc;
+        default:   exact[k] = sum[k];
+      endcase
+    end
+
+    assign error[k] = sum[k] - exact[k];
+    assign lane_rounds[k] = $signed(error[k]) >= -HalfUnit && $signed(error[k]) <= HalfUnit;
+    assign upper_error[k] = upper_o[k] - UpperW'(scaled[k+2]);
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_best
+    assign best[k] = $signed(metric[2*k]) > $signed(metric[2*k+1]) ? metric[2*k] : metric[2*k+1];
+  end
+
+  ReduceRoundHalfUnit :
+  assert final (lane_rounds == 2'b11)
+  else $error("assertion %s failed in %m", "ReduceRoundHalfUnit");
+  ReduceUpperRoundHalfUnit :
+  assert final (upper_error[0] <= UpperW'(HalfUnit) && upper_error[1] <= UpperW'(HalfUnit))
+  else $error("assertion %s failed in %m", "ReduceUpperRoundHalfUnit");
+  ReduceAcsSelectsLarger :
+  assert final (op != XU_VACS || sum_o == {32'd0, best[1], best[0]})
+  else $error("assertion %s failed in %m", "ReduceAcsSelectsLarger");
+  ReduceHistShift :
+  assert final (op == XU_VACS ? hist_o[31:2] == hist_i[29:0] : hist_o == hist_i)
+  else $error("assertion %s failed in %m", "ReduceHistShift");
+  /* verilator coverage_on */
+`endif
+
 endmodule

@@ -251,4 +251,87 @@ module eel_xu_simd
     endcase
   end
 
+`ifndef SYNTHESIS
+  /* verilator coverage_off */
+  // invariants
+  logic             shifting;
+  logic             comparing;
+  logic [      6:0] lane_bits;
+  logic [      5:0] lane_last;
+  logic [      3:0] lane_bytes;
+  logic [      5:0] requested;
+  logic [     63:0] vacated;
+  logic [     63:0] sign_fill;
+  logic [Bytes-1:0] pred_split;
+  logic [Bytes-1:0] byte_max;
+  logic [Bytes-1:0] byte_min;
+  logic [Bytes-1:0] lane_max;
+  logic [Bytes-1:0] lane_min;
+  logic [Bytes-1:0] lane_clamp;
+  logic [      3:0] acs_clamp;
+  logic             lane_clamped;
+  logic             acs_clamped;
+
+  assign shifting   = (op == XU_VASL) | (op == XU_VASR) | (op == XU_VLSR);
+  assign comparing  = (op == XU_VCMPEQ) | (op == XU_VCMPGT) | (op == XU_VCMPGTU);
+  assign lane_bits  = 7'd8 << lane_size;
+  assign lane_last  = 6'(lane_bits - 7'd1);
+  assign lane_bytes = 4'd1 << lane_size;
+  assign requested  = b_i[5:0] & lane_last;
+
+  // bits that a shift empties, and the lane sign that fills them
+  for (genvar i = 0; i < 64; i++) begin : g_vacated
+    logic [6:0] position;
+    assign position = {1'b0, 6'(i) & lane_last};
+    assign vacated[i] = left ? position < 7'(requested) : position >= lane_bits - 7'(requested);
+    assign sign_fill[i] = arith & a_i[6'(i)|lane_last];
+  end
+
+  // every byte of a lane against its limit, and the lane as a whole
+  for (genvar j = 0; j < Bytes; j++) begin : g_lane
+    logic [Bytes-1:0] members;
+    assign members = 8'((16'd1 << lane_bytes) - 16'd1) << (j & ~(int'(lane_bytes) - 1));
+    assign pred_split[j] = pred_o[j] != pred_o[j|(int'(lane_bytes)-1)];
+    assign byte_max[j] = result_o[j*8+:8] == (lane_top[j] ? 8'h7F : 8'hFF);
+    assign byte_min[j] = result_o[j*8+:8] == (lane_top[j] ? 8'h80 : 8'h00);
+    assign lane_max[j] = &(byte_max | ~members);
+    assign lane_min[j] = &(byte_min | ~members);
+    assign lane_clamp[j] = a_i[(j|(int'(lane_bytes)-1))*8+7] ? lane_min[j] : lane_max[j];
+  end
+
+  // an overflowing path metric sum clamps towards the sign of its wide sum
+  for (genvar k = 0; k < 4; k++) begin : g_acs_clamp
+    logic signed [16:0] path;
+    logic signed [16:0] step;
+    logic               negative;
+    assign path = 17'($signed(a_i[(k%2)*16+:16]));
+    assign step = 17'($signed(b_i[15:0]));
+    assign negative = ((k == 0 || k == 3) ? path + step : path - step) < 0;
+    assign acs_clamp[k] = result_o[k*16+:16] == (negative ? 16'h8000 : 16'h7FFF);
+  end
+
+  assign lane_clamped = (op == XU_VADD || op == XU_VSUB) && lane_clamp != '0;
+  assign acs_clamped  = op == XU_VACS && acs_clamp != '0;
+
+  SimdShiftInLane :
+  assert final (7'(amount) < lane_bits)
+  else $error("assertion %s failed in %m", "SimdShiftInLane");
+  SimdShiftFill :
+  assert final (!shifting || ((result_o ^ sign_fill) & vacated) == '0)
+  else $error("assertion %s failed in %m", "SimdShiftFill");
+  SimdShiftByZero :
+  assert final (!shifting || requested != '0 || result_o == a_i)
+  else $error("assertion %s failed in %m", "SimdShiftByZero");
+  SimdPredOnlyCompare :
+  assert final (comparing || pred_o == '0)
+  else $error("assertion %s failed in %m", "SimdPredOnlyCompare");
+  SimdPredLaneWhole :
+  assert final (pred_split == '0)
+  else $error("assertion %s failed in %m", "SimdPredLaneWhole");
+  SimdSatOnlyClamped :
+  assert final (!sat_o || (sat_en && (lane_clamped || acs_clamped)))
+  else $error("assertion %s failed in %m", "SimdSatOnlyClamped");
+  /* verilator coverage_on */
+`endif
+
 endmodule
