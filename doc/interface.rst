@@ -482,3 +482,70 @@ Reset
 Reset clears every register of the core. After reset every thread is HALTED
 with PC zero, the mode is interleaved with no reservation, and every counter is
 zero.
+
+Port assertions
+---------------
+
+``eel_core`` checks the rules of this document at its own ports with the
+macros of ``eel_assert.svh``, so they run in every simulation of the core and
+are removed under ``SYNTHESIS``. A rule that the memory or the AXI master must
+keep is checked in the same way, because the core depends on it. Every
+assertion except ``CoreQuietInReset`` is disabled while ``rst_ni`` is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``CoreQuietInReset``
+     - While ``rst_ni`` is low, no fetch or data request is valid and
+       ``awready``, ``wready`` and ``arready`` are low. It is sampled at the
+       rising edge, where a request that is not cleared by the asynchronous
+       reset still shows.
+   * - ``CoreFetchRspTiming``
+     - A fetch response is valid exactly when a request was sent two cycles
+       earlier with no reset in between
+   * - ``CoreFetchRspCode``
+     - A fetch response carries OK, RETRY or ERROR
+   * - ``CoreDataRspTiming``
+     - The same as ``CoreFetchRspTiming`` for each data port
+   * - ``CoreDataRspCode``
+     - A data response carries OK, RETRY or ERROR
+   * - ``CoreDataThread``
+     - A data request names a thread below ``NUM_THREADS``
+   * - ``CoreDataOneThread``
+     - The two data requests of one cycle belong to one thread
+   * - ``CoreReadDataSized``
+     - Read data answered OK is zero beyond the size of its request
+   * - ``CoreLockReleased``
+     - A lock-read answered OK is followed four cycles after its request by a
+       write-unlock of the same thread and address, unless reset comes first
+   * - ``CoreUnlockOwed``
+     - Every write-unlock has such a lock-read
+   * - ``CoreAxiAwHeld``, ``CoreAxiWHeld``, ``CoreAxiArHeld``
+     - A valid address or write data is held with its payload unchanged until
+       it is accepted
+   * - ``CoreAxiBHeld``, ``CoreAxiRHeld``
+     - A valid response is held with its payload unchanged until it is taken
+   * - ``CoreAxiBAfterWrite``, ``CoreAxiRAfterRead``
+     - A response is given only for an accepted transfer whose response has
+       not been taken
+   * - ``CoreAxiOneWrite``, ``CoreAxiOneRead``
+     - A second write address, write data or read address is accepted only
+       once the response of the first has been taken, at the latest in the
+       same cycle
+   * - ``CoreAxiReadPhase``, ``CoreAxiWritePhase``
+     - ``arready`` is high only in odd cycles and ``awready`` and ``wready``
+       only in even cycles, counting the first cycle after reset as cycle 0
+   * - ``CoreAxiRespCode``
+     - No response is EXOKAY
+   * - ``CoreAxiStrobeError``
+     - A write with byte strobes other than all ones is not answered OKAY
+   * - ``CoreTraceOff``
+     - With ``TRACE`` = 0, ``trace_o`` is zero. The core testbench sets
+       ``TRACE``, so this check runs only in a build without the trace.
+
+The line address and thread of a fetch request, the alignment of a data
+request and the lock and unlock rules of a single request are asserted inside
+``eel_fetch`` and ``eel_du``. The wake rules are not asserted, because the
+wait before a wake has no bound.

@@ -319,4 +319,158 @@ module eel_core
     .perf_macs_commit_i(wdec_q.valid & wdec_q.commit)
   );
 
+  // port rules
+  `include "eel_assert.svh"
+
+`ifndef SYNTHESIS
+  /* verilator coverage_off */
+  localparam logic [1:0] AxiOkay = 2'd0;
+  localparam logic [1:0] AxiExOkay = 2'd1;
+
+  // reset
+  logic [NumPorts-1:0] data_valid;
+  logic                ports_quiet;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_data_valid
+    assign data_valid[p] = dmem_req_o[p].valid;
+  end
+
+  assign ports_quiet = !imem_req_o.valid && data_valid == '0 && !s_axi_awready_o &&
+      !s_axi_wready_o && !s_axi_arready_o;
+
+  `EEL_ASSERT(CoreQuietInReset, !rst_ni |-> ports_quiet, clk_i, 1'b1)
+
+  // fetch
+  logic [1:0] fetch_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_sent_q <= '0;
+    end else begin
+      fetch_sent_q <= {fetch_sent_q[0], imem_req_o.valid};
+    end
+  end
+
+  `EEL_ASSERT(CoreFetchRspTiming, imem_rsp_i.valid == fetch_sent_q[1])
+  `EEL_ASSERT(CoreFetchRspCode,
+              imem_rsp_i.valid |-> imem_rsp_i.code inside {RSP_OK, RSP_RETRY, RSP_ERROR})
+
+  // data ports
+  dmem_req_t [         3:0][NumPorts-1:0] data_sent_q;
+  logic      [         1:0][NumPorts-1:0] lock_granted_q;
+  logic      [NumPorts-1:0]               lock_granted;
+  logic      [NumPorts-1:0]               unlock_sent;
+  logic      [NumPorts-1:0]               grant_released;
+  logic      [NumPorts-1:0]               unlock_matched;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_sent_q    <= '0;
+      lock_granted_q <= '0;
+    end else begin
+      data_sent_q    <= {data_sent_q[2:0], dmem_req_o};
+      lock_granted_q <= {lock_granted_q[0], lock_granted};
+    end
+  end
+
+  function automatic logic [63:0] size_mask(mem_size_e size);
+    return ~({64{1'b1}} << (7'd8 << size));
+  endfunction
+
+  always_comb begin
+    grant_released = '0;
+    unlock_matched = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      lock_granted[p] = data_sent_q[1][p].valid && data_sent_q[1][p].lock &&
+          dmem_rsp_i[p].valid && dmem_rsp_i[p].code == RSP_OK;
+      unlock_sent[p] = dmem_req_o[p].valid && dmem_req_o[p].unlock;
+      for (int q = 0; q < NumPorts; q++) begin
+        if (lock_granted_q[1][p] && unlock_sent[q] && data_sent_q[3][p].tid == dmem_req_o[q].tid &&
+            data_sent_q[3][p].addr == dmem_req_o[q].addr) begin
+          grant_released[p] = 1'b1;
+          unlock_matched[q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_data
+    `EEL_ASSERT(CoreDataRspTiming, dmem_rsp_i[p].valid == data_sent_q[1][p].valid)
+    `EEL_ASSERT(CoreDataRspCode,
+                dmem_rsp_i[p].valid |-> dmem_rsp_i[p].code inside {RSP_OK, RSP_RETRY, RSP_ERROR})
+    `EEL_ASSERT(CoreDataThread, dmem_req_o[p].valid |-> 32'(dmem_req_o[p].tid) < NUM_THREADS)
+    `EEL_ASSERT(CoreReadDataSized,
+                dmem_rsp_i[p].valid && dmem_rsp_i[p].code == RSP_OK && !data_sent_q[1][p].we |->
+                (dmem_rsp_i[p].rdata & ~size_mask(data_sent_q[1][p].size)) == '0)
+    `EEL_ASSERT(CoreLockReleased, lock_granted_q[1][p] |-> grant_released[p])
+    `EEL_ASSERT(CoreUnlockOwed, unlock_sent[p] |-> unlock_matched[p])
+  end
+
+  `EEL_ASSERT(CoreDataOneThread, &data_valid |-> dmem_req_o[0].tid == dmem_req_o[1].tid)
+
+  // axi4-lite
+  logic aw_take;
+  logic w_take;
+  logic b_take;
+  logic ar_take;
+  logic r_take;
+  logic write_addr_q;
+  logic write_data_q;
+  logic strobe_partial_q;
+  logic read_open_q;
+  logic odd_cycle_q;
+
+  assign aw_take = s_axi_awvalid_i && s_axi_awready_o;
+  assign w_take  = s_axi_wvalid_i && s_axi_wready_o;
+  assign b_take  = s_axi_bvalid_o && s_axi_bready_i;
+  assign ar_take = s_axi_arvalid_i && s_axi_arready_o;
+  assign r_take  = s_axi_rvalid_o && s_axi_rready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_addr_q     <= 1'b0;
+      write_data_q     <= 1'b0;
+      strobe_partial_q <= 1'b0;
+      read_open_q      <= 1'b0;
+      odd_cycle_q      <= 1'b0;
+    end else begin
+      write_addr_q <= aw_take || (write_addr_q && !b_take);
+      write_data_q <= w_take || (write_data_q && !b_take);
+      if (w_take) strobe_partial_q <= s_axi_wstrb_i != 4'hF;
+      read_open_q <= ar_take || (read_open_q && !r_take);
+      odd_cycle_q <= !odd_cycle_q;
+    end
+  end
+
+  `EEL_ASSERT(CoreAxiAwHeld,
+              s_axi_awvalid_i && !s_axi_awready_o |=> s_axi_awvalid_i && $stable(s_axi_awaddr_i))
+  `EEL_ASSERT(CoreAxiWHeld,
+              s_axi_wvalid_i && !s_axi_wready_o |=>
+              s_axi_wvalid_i && $stable(s_axi_wdata_i) && $stable(s_axi_wstrb_i))
+  `EEL_ASSERT(CoreAxiArHeld,
+              s_axi_arvalid_i && !s_axi_arready_o |=> s_axi_arvalid_i && $stable(s_axi_araddr_i))
+  `EEL_ASSERT(CoreAxiBHeld,
+              s_axi_bvalid_o && !s_axi_bready_i |=> s_axi_bvalid_o && $stable(s_axi_bresp_o))
+  `EEL_ASSERT(CoreAxiRHeld,
+              s_axi_rvalid_o && !s_axi_rready_i |=>
+              s_axi_rvalid_o && $stable(s_axi_rresp_o) && $stable(s_axi_rdata_o))
+  `EEL_ASSERT(CoreAxiBAfterWrite, s_axi_bvalid_o |-> write_addr_q && write_data_q)
+  `EEL_ASSERT(CoreAxiRAfterRead, s_axi_rvalid_o |-> read_open_q)
+  `EEL_ASSERT(CoreAxiOneWrite,
+              (!aw_take || !write_addr_q || b_take) && (!w_take || !write_data_q || b_take))
+  `EEL_ASSERT(CoreAxiOneRead, !ar_take || !read_open_q || r_take)
+  `EEL_ASSERT(CoreAxiReadPhase, s_axi_arready_o |-> odd_cycle_q)
+  `EEL_ASSERT(CoreAxiWritePhase, s_axi_awready_o || s_axi_wready_o |-> !odd_cycle_q)
+  `EEL_ASSERT(CoreAxiRespCode,
+              !(s_axi_bvalid_o && s_axi_bresp_o == AxiExOkay) &&
+              !(s_axi_rvalid_o && s_axi_rresp_o == AxiExOkay))
+  `EEL_ASSERT(CoreAxiStrobeError, s_axi_bvalid_o && strobe_partial_q |-> s_axi_bresp_o != AxiOkay)
+
+  // trace
+  if (!TRACE) begin : g_trace_off
+    `EEL_ASSERT(CoreTraceOff, trace_o == '0)
+  end
+  /* verilator coverage_on */
+`endif
+
 endmodule
