@@ -27,6 +27,9 @@ module of any bound unit in the build, and wraps the binary so that each run
 writes its own data file. Lint-only calls pass through unchanged. Lint warnings
 are not fatal in coverage builds, because the lint targets report them.
 
+In ``eel_core``, ``eel_alu32``, ``eel_xu_simd``, ``eel_xu_reduce`` and
+``eel_xu_final`` the logic that only feeds assertions is placed between
+``verilator coverage_off`` and ``coverage_on``, so it counts no points.
 ``verilator_coverage`` merges every data file into ``merged.dat``. The script
 then sums every point over its instances and testbenches, so a point is hit
 when any run reached it. Only the files of ``rtl/eel_core.f`` count, grouped
