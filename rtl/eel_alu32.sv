@@ -1,3 +1,5 @@
+`include "eel_assert.svh"
+
 module eel_alu32
   import eel_pkg::*;
 (
@@ -116,27 +118,14 @@ module eel_alu32
       || (op == ALU_MINU && low <= a_i && low <= b_i)
       || (op == ALU_MAXU && low >= a_i && low >= b_i);
 
-  AluResultOrPred :
-  assert final (low == '0 || pred_o == '0)
-  else $error("assertion %s failed in %m", "AluResultOrPred");
-  AluHighHalfOnlyComb :
-  assert final (op == ALU_COMB || result_o[63:32] == '0)
-  else $error("assertion %s failed in %m", "AluHighHalfOnlyComb");
-  AluCompareWhole :
-  assert final (!(op inside {ALU_CMPEQ, ALU_CMPGT, ALU_CMPGTU}) || pred_o inside {8'h00, 8'hFF})
-  else $error("assertion %s failed in %m", "AluCompareWhole");
-  AluCompareMatchesAdder :
-  assert final (!invert || ((sum == '0) == eq))
-  else $error("assertion %s failed in %m", "AluCompareMatchesAdder");
-  AluShiftFill :
-  assert final (!shifting || (low & vacated) == fill)
-  else $error("assertion %s failed in %m", "AluShiftFill");
-  AluShiftByZero :
-  assert final (!shifting || shamt != '0 || low == a_i)
-  else $error("assertion %s failed in %m", "AluShiftByZero");
-  AluMinMaxBound :
-  assert final (!(op inside {ALU_MIN, ALU_MAX, ALU_MINU, ALU_MAXU}) || bound_ok)
-  else $error("assertion %s failed in %m", "AluMinMaxBound");
+  `EEL_ASSERT_COMB(AluResultOrPred, low == '0 || pred_o == '0)
+  `EEL_ASSERT_COMB(AluHighHalfOnlyComb, op == ALU_COMB || result_o[63:32] == '0)
+  `EEL_ASSERT_COMB(AluCompareWhole,
+                   !(op inside {ALU_CMPEQ, ALU_CMPGT, ALU_CMPGTU}) || pred_o inside {8'h00, 8'hFF})
+  `EEL_ASSERT_COMB(AluCompareMatchesAdder, !invert || ((sum == '0) == eq))
+  `EEL_ASSERT_COMB(AluShiftFill, !shifting || (low & vacated) == fill)
+  `EEL_ASSERT_COMB(AluShiftByZero, !shifting || shamt != '0 || low == a_i)
+  `EEL_ASSERT_COMB(AluMinMaxBound, !(op inside {ALU_MIN, ALU_MAX, ALU_MINU, ALU_MAXU}) || bound_ok)
   /* verilator coverage_on */
 `endif
 

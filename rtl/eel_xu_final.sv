@@ -1,3 +1,5 @@
+`include "eel_assert.svh"
+
 module eel_xu_final
   import eel_pkg::*;
 #(
@@ -116,15 +118,10 @@ module eel_xu_final
       || ((op == XU_CMPY || op == XU_LMSMAC) && half_clamped[1:0] != '0)
       || ((op == XU_VMPYWH || op == XU_VFIR) && word_clamped != '0);
 
-  FinalSatOnlyClamped :
-  assert final (!sat_o || clamp_seen)
-  else $error("assertion %s failed in %m", "FinalSatOnlyClamped");
-  FinalSatEnabled :
-  assert final (!sat_o || sat_en_i || op == XU_CMPY || op == XU_LMSMAC)
-  else $error("assertion %s failed in %m", "FinalSatEnabled");
-  FinalHighHalfZero :
-  assert final (!(op inside {XU_CMPY, XU_LMSMAC, XU_MPYI}) || result_o[63:32] == '0)
-  else $error("assertion %s failed in %m", "FinalHighHalfZero");
+  `EEL_ASSERT_COMB(FinalSatOnlyClamped, !sat_o || clamp_seen)
+  `EEL_ASSERT_COMB(FinalSatEnabled, !sat_o || sat_en_i || op == XU_CMPY || op == XU_LMSMAC)
+  `EEL_ASSERT_COMB(FinalHighHalfZero,
+                   !(op inside {XU_CMPY, XU_LMSMAC, XU_MPYI}) || result_o[63:32] == '0)
   /* verilator coverage_on */
 `endif
 

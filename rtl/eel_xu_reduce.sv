@@ -1,3 +1,5 @@
+`include "eel_assert.svh"
+
 module eel_xu_reduce
   import eel_pkg::*;
 #(
@@ -220,18 +222,11 @@ module eel_xu_reduce
     assign best[k] = $signed(metric[2*k]) > $signed(metric[2*k+1]) ? metric[2*k] : metric[2*k+1];
   end
 
-  ReduceRoundHalfUnit :
-  assert final (lane_rounds == 2'b11)
-  else $error("assertion %s failed in %m", "ReduceRoundHalfUnit");
-  ReduceUpperRoundHalfUnit :
-  assert final (upper_error[0] <= UpperW'(HalfUnit) && upper_error[1] <= UpperW'(HalfUnit))
-  else $error("assertion %s failed in %m", "ReduceUpperRoundHalfUnit");
-  ReduceAcsSelectsLarger :
-  assert final (op != XU_VACS || sum_o == {32'd0, best[1], best[0]})
-  else $error("assertion %s failed in %m", "ReduceAcsSelectsLarger");
-  ReduceHistShift :
-  assert final (op == XU_VACS ? hist_o[31:2] == hist_i[29:0] : hist_o == hist_i)
-  else $error("assertion %s failed in %m", "ReduceHistShift");
+  `EEL_ASSERT_COMB(ReduceRoundHalfUnit, lane_rounds == 2'b11)
+  `EEL_ASSERT_COMB(ReduceUpperRoundHalfUnit,
+                   upper_error[0] <= UpperW'(HalfUnit) && upper_error[1] <= UpperW'(HalfUnit))
+  `EEL_ASSERT_COMB(ReduceAcsSelectsLarger, op != XU_VACS || sum_o == {32'd0, best[1], best[0]})
+  `EEL_ASSERT_COMB(ReduceHistShift, op == XU_VACS ? hist_o[31:2] == hist_i[29:0] : hist_o == hist_i)
   /* verilator coverage_on */
 `endif
 

@@ -1,3 +1,5 @@
+`include "eel_assert.svh"
+
 module eel_xu_simd
   import eel_pkg::*;
 (
@@ -313,24 +315,12 @@ module eel_xu_simd
   assign lane_clamped = (op == XU_VADD || op == XU_VSUB) && lane_clamp != '0;
   assign acs_clamped  = op == XU_VACS && acs_clamp != '0;
 
-  SimdShiftInLane :
-  assert final (7'(amount) < lane_bits)
-  else $error("assertion %s failed in %m", "SimdShiftInLane");
-  SimdShiftFill :
-  assert final (!shifting || ((result_o ^ sign_fill) & vacated) == '0)
-  else $error("assertion %s failed in %m", "SimdShiftFill");
-  SimdShiftByZero :
-  assert final (!shifting || requested != '0 || result_o == a_i)
-  else $error("assertion %s failed in %m", "SimdShiftByZero");
-  SimdPredOnlyCompare :
-  assert final (comparing || pred_o == '0)
-  else $error("assertion %s failed in %m", "SimdPredOnlyCompare");
-  SimdPredLaneWhole :
-  assert final (pred_split == '0)
-  else $error("assertion %s failed in %m", "SimdPredLaneWhole");
-  SimdSatOnlyClamped :
-  assert final (!sat_o || (sat_en && (lane_clamped || acs_clamped)))
-  else $error("assertion %s failed in %m", "SimdSatOnlyClamped");
+  `EEL_ASSERT_COMB(SimdShiftInLane, 7'(amount) < lane_bits)
+  `EEL_ASSERT_COMB(SimdShiftFill, !shifting || ((result_o ^ sign_fill) & vacated) == '0)
+  `EEL_ASSERT_COMB(SimdShiftByZero, !shifting || requested != '0 || result_o == a_i)
+  `EEL_ASSERT_COMB(SimdPredOnlyCompare, comparing || pred_o == '0)
+  `EEL_ASSERT_COMB(SimdPredLaneWhole, pred_split == '0)
+  `EEL_ASSERT_COMB(SimdSatOnlyClamped, !sat_o || (sat_en && (lane_clamped || acs_clamped)))
   /* verilator coverage_on */
 `endif
 
