@@ -883,10 +883,10 @@ Datapath assertions
 -------------------
 
 ``eel_alu32``, ``eel_xu_simd``, ``eel_xu_reduce`` and ``eel_xu_final`` are
-combinational and have no clock, so the clocked macros of ``eel_assert.svh``
-cannot be used in them. Their invariants are deferred immediate assertions
-(``assert final``) under ``ifndef SYNTHESIS``. Each holds for any input, so
-none depends on a valid bit, and each is evaluated whenever an input changes.
+combinational and have no clock. Their invariants use ``EEL_ASSERT_COMB`` of
+``eel_assert.svh``, a deferred immediate assertion (``assert final``) that is
+removed under ``SYNTHESIS``. Each holds for any input, so none depends on a
+valid bit, and each is evaluated on the settled values of every time step.
 
 .. list-table::
    :header-rows: 1
