@@ -8,14 +8,16 @@ is in ``eel_pkg``. The core has one clock and one active-low asynchronous reset.
 
                  fetch port                          AXI4-Lite   irq
                      |                                   |        |
-              +-------------+   head packets      +--------------+
-              |  eel_fetch  |-------------------->|   eel_ctl    |
-              +-------------+         |           +--------------+
-                     ^                v                  |
-            redirect |         +-------------+  run control, mode
-                     |         |  eel_sched  |<----------+
-                     |         +-------------+<--- wake
-                     |                | R-stage packet, stage valids
+              +-------------+  debug, entry       +--------------+
+              |  eel_fetch  |<--------------------|   eel_ctl    |
+              | queues,     |  requests           +--------------+
+              | S select,   |  summaries, ready          |
+              | R register  |------------------+  run control, mode,
+              +-------------+                  v  requests
+                 ^      |  ^  grant     +-------------+  |
+                 |      |  +------------|  eel_sched  |<-+
+        redirect |      |               +-------------+<--- wake
+                 |      | R-stage packet       | stage valids
               +-------------+  +----------------------------------+
               |  eel_flow   |--|           eel_regfile            |
               +-------------+  +----------------------------------+
@@ -36,8 +38,8 @@ so packets of one thread always commit in issue order.
    * - Stage
      - Work
    * - S
-     - ``eel_sched`` picks a thread and registers its head packet as the
-       R-stage packet ``r_pkt``.
+     - ``eel_sched`` grants a thread's head packet or a micro-op, and
+       ``eel_fetch`` registers it as the R-stage packet ``r_pkt``.
    * - R
      - ``eel_regfile`` reads the sources of ``r_pkt`` for its thread with the
        bypass and registers them as the E1 operands.
@@ -169,10 +171,6 @@ loses a turn to its own registered decision: W and W+1 of its packet, five and
 six cycles after the issue, are never its own turns, so the reservation bound
 is unchanged.
 
-S holds only the scoreboard, the arbitration and the word select. The head
-packets are pre-decoded (``ppkt_t``), and ``eel_sched`` registers the selected
-one as the R-stage packet. Its opcode decode into ``pkt_t`` runs in R.
-
 Hazards are found from the write masks of the thread's own packets in R, E1
 and E2, which ``eel_sched`` keeps:
 
@@ -194,6 +192,112 @@ Thread states are HALTED, RUNNING, WAITING and PARKED. ``wdec_q_o.park`` parks
 the thread in W+1, and its wake, recorded for that packet from the cycle its
 requests left in E2, makes it RUNNING again. A younger packet's request never
 clears that record. A committed ``is_wait`` packet moves the thread to WAITING.
+
+S-stage partition
+~~~~~~~~~~~~~~~~~
+
+The S stage is divided between two units. ``eel_sched`` holds the turns, the
+thread states, the scoreboard and the arbitration, and sees only the valid bit
+and scheduling summary of each thread's head packet. ``eel_fetch`` holds the
+packets, moves the granted one into its R register and builds the micro-ops.
+Every signal from ``eel_fetch`` to ``eel_sched`` is a register output, with no
+logic between the register and the port. The grant is the only signal in the
+other direction, and nothing that it drives returns to ``eel_sched`` in the
+same cycle. A path through S therefore crosses two unit boundaries: from the
+summary registers of ``eel_fetch`` through the arbitration of ``eel_sched``
+into the select of ``eel_fetch``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``eel_fetch``
+     - Direction
+     - Type
+     - Contents
+   * - ``head_valid_o``
+     - to ``eel_sched``
+     - 1 bit per thread
+     - The thread's queue head is valid. It is clear in the cycle after a
+       vector grant of the thread, when the old head is still in the queue.
+   * - ``head_sum_o``
+     - to ``eel_sched``
+     - ``pkt_summary_t`` per thread
+     - Scheduling summary of the queue head.
+   * - ``vec_ready_o``
+     - to ``eel_sched``
+     - 1 bit
+     - The vector buffer holds a usable handler packet for the reserved
+       thread, judged on the reservation and EVB of the last cycle.
+   * - ``vec_sum_o``
+     - to ``eel_sched``
+     - ``pkt_summary_t``
+     - Scheduling summary of the vector-buffer packet.
+   * - ``grant_i``
+     - from ``eel_sched``
+     - ``grant_t``
+     - The S-stage grant, at most one of its kind bits set.
+   * - ``vec_pc_o``
+     - to ``eel_flow``
+     - 32 bits
+     - Address of the vector-buffer packet, read with ``vec_issue_o`` of
+       ``eel_sched``.
+   * - ``dbg_i``, ``irq_req_i``
+     - from ``eel_ctl``
+     - ``dbg_req_t``, ``irq_req_t`` per thread
+     - The debug request and the routed interrupt requests, both registers of
+       ``eel_ctl``, which ``eel_sched`` receives as well.
+   * - ``r_pkt_o``
+     - to the execution units
+     - ``pkt_t``
+     - The decoded R-stage packet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Grant
+     - R-stage packet
+   * - ``head[t]``
+     - The queue head of thread t, which is popped.
+   * - ``vec``
+     - The vector-buffer packet of thread ``tid``. The thread restarts behind
+       it in the next cycle and the buffer is refetched.
+   * - ``write``
+     - The memop write pass of the first pass now in E3 (thread ``tid``).
+   * - ``dbg``
+     - The debug micro-op of ``dbg_i``.
+   * - ``irq``
+     - The entry micro-op with the line of ``irq_req_i[tid]``.
+   * - none
+     - All zero. ``pipe_o`` shows R empty.
+
+``eel_sched`` places the vector buffer (``vec_ready_i``, ``vec_sum_i``) in
+place of the reserved thread's queue head while it selects the handler packet,
+and a grant of that thread then sets ``vec`` instead of ``head[t]``. It
+registers the granted summary as its own R-stage record, with the write,
+entry and debug kinds in its stage registers, and uses that record for the
+scoreboard and its checks. ``dbg_summary`` of ``eel_pkg`` gives the summary of
+a debug micro-op to both units.
+
+``vec_ready_o`` is a register, so in the first cycle after a change of the
+reservation or of the reserved thread's EVB it can still describe the old
+vector. Two rules keep a stale vector packet from ever issuing:
+
+* ``eel_sched`` ignores ``vec_ready_i`` in a cycle in which ``resv_en`` or
+  ``resv_tid`` differs from its own register of the last cycle. A reservation
+  change can come from AXI in any cycle.
+* EVB is written only by a committed packet of its own thread, or by a debug
+  access while the thread is halted, and the new value is visible from the
+  cycle after that packet's W. ``eel_sched`` takes a handler packet ahead of
+  the entry only when no older packet of the thread is in R to W or one cycle
+  past W, and after an entry only from the cycle after the registered decision.
+  A halted thread takes no handler packet. In each case the ready flag has
+  already been formed with the new EVB.
+
+Neither rule costs a turn in steady operation, because one cycle past W of a
+packet issued in an own turn is never an own turn. The first rule delays the
+handler by one cycle when the reservation of a thread is enabled again while
+its buffer is still filled. The assertion ``FeVecFresh`` of ``eel_fetch``
+checks in every simulation that a vector grant finds the buffer current.
 
 Events in one cycle
 ~~~~~~~~~~~~~~~~~~~
@@ -270,19 +374,18 @@ Fetch and decode
 
 ``eel_fetch`` requests 16-byte lines for each thread, finds packet boundaries
 across lines, pre-decodes each packet as it enters the thread's queue, and
-presents one pre-decoded head packet per thread (``head_pkt_o``, type
-``ppkt_t``). The opcode decode runs later, in R, on the packet that
-``eel_sched`` has selected. ``pop_valid_i`` removes the head of thread
-``pop_tid_i``. A redirect flushes the thread and restarts it at the given
-address with the given loop state, and wins over a pop of the same thread in
-the same cycle.
+shows ``eel_sched`` the valid bit and summary of each thread's queue head. A
+grant of the head moves it into the R register and pops it. The opcode decode
+runs in R on that register. A redirect flushes the thread and restarts it at
+the given address with the given loop state, and wins over a pop of the same
+thread in the same cycle.
 
 Each thread has a window of four line slots, a copy of the two lines at the
 start of its most recent loop, and a queue of two pre-decoded packets. A
 thread is ready for decode when its next packet is complete in the window, no
 loop-end hold applies, and its queue has room. The room is counted from
 registers only (queue entries plus a packet of the thread in the pre-decode
-register), so the late pop from ``eel_sched`` never reaches the decode
+register), so the late grant from ``eel_sched`` never reaches the decode
 arbiter, at the cost of one cycle before a freed entry is refilled.
 
 Every cycle the decode arbiter moves the words, addresses and loop marks of
@@ -318,16 +421,20 @@ decoder, of which it uses only the operand and summary outputs.
    * - ``summary.rd_mask`` to ``summary.is_trap``
      - Scheduling summary.
    * - ``header.mwr``, ``dbg``, ``irq`` and the ``dbg_`` fields
-     - Set only in micro-ops made by ``eel_sched``.
+     - Set only in micro-ops, which ``eel_fetch_issue`` builds.
 
 ``pkt_t`` carries the same header (``pkt_header_t``) and summary
 (``pkt_summary_t``).
 
-A queue entry does not store ``seq_pc`` and ``next_pc``. The head packet's
-``seq_pc`` is formed from its ``pc`` and word count, and its ``next_pc`` is the
-address of the thread's following packet (the second queue entry, the
-pre-decode register or the front end), with bits 1:0 kept from the
-prediction because a loop start address may set them.
+A queue entry stores ``seq_pc`` and ``next_pc``, both formed as the
+pre-decoder writes it, so no address arithmetic follows the queue. ``seq_pc``
+is ``pc`` plus four times the word count. ``next_pc`` is the address of the
+thread's following packet. The front end has already moved past a packet in
+the pre-decode register, so its decode address is that following address.
+Bits 1:0 are taken from the loop prediction, because a loop start address may
+set them. In simulation, ``FeHeadNextPc`` and ``FeNextNextPc`` check each
+stored address against the one found behind the entry (the second queue
+entry, the pre-decode register or the front end).
 
 Illegal packets and fetch errors are not dropped. They are presented as head
 packets with ``illegal`` or ``fetch_err`` set, and raise their exception in W.
@@ -342,17 +449,24 @@ read in R.
 R-stage decode
 ~~~~~~~~~~~~~~
 
-S holds only the scoreboard over the summary, the thread arbitration and the
-selection of one thread's ``ppkt_t``, which ``eel_sched`` registers as the
-R-stage packet (``r_pkt_i`` of ``eel_fetch``). The R decoder of ``eel_fetch``
-turns it into the ``pkt_t`` that ``eel_regfile``, both ``eel_xu``, both
-``eel_du`` and ``eel_flow`` receive (``r_pkt_o``). It is combinational and runs
-beside the register read. Four slot decoders produce the operation,
+The S select and the R register are in ``eel_fetch_issue``, a module of
+``eel_fetch`` that is laid out on its own at four threads. The next R-stage
+``ppkt_t`` is an and-or of the granted sources: the four queue heads, the
+vector-buffer packet and the three micro-ops. The grant drives about 450 bits
+of that select, so no other logic is placed on it. The micro-ops are built
+from registers only: the grant's kind bits and thread, ``dbg_i``,
+``irq_req_i`` and the module's own copy of the memop slot of its R packet,
+carried to E3 with the packet's ``is_wait``. ``dbg_packet`` and
+``irq_packet`` of ``eel_pkg`` build the debug and entry micro-ops.
+
+The R decoder (``eel_decode``) turns the R register into the ``pkt_t`` that
+``eel_regfile``, both ``eel_xu``, both ``eel_du`` and ``eel_flow`` receive
+(``r_pkt_o``). It is combinational and runs beside the register read. Four slot decoders produce the operation,
 immediates, addressing mode and condition of each slot. The read operands
 are passed through unchanged, so the register read selects come from the
 R-stage register. The ``header`` and ``summary`` are passed through as well.
 
-The micro-ops made by ``eel_sched`` are decoded as follows.
+The micro-ops are decoded as follows.
 
 .. list-table::
    :header-rows: 1
@@ -669,7 +783,7 @@ it is removed together with a write micro-op already in R.
 
 The write micro-op is a ``ppkt_t`` with ``mwr`` set, ``is_wait`` copied from
 the first pass, the first pass's memop slot (``pslot_t``) in the same slot and
-empty scoreboard masks. The memop slot is the D slot whose word has group 01
+empty scoreboard masks. ``eel_fetch`` builds it on the ``write`` grant. The memop slot is the D slot whose word has group 01
 and form 11 (bits 27:24 = 0111), as a memop packet holds one access. The R
 decoder decodes it like any slot and keeps ``mwr``. It is issued while the first pass is in E3, takes
 the turn without a ready check and pops nothing from fetch. The thread issues
@@ -754,17 +868,17 @@ after the cycle in which the tfrcr packet is selected.
 one-entry vector buffer. The line is requested ahead of every thread, decoded
 through the shared decode stage, and refetched after each use or when EVB or
 the reservation changes. While the entry micro-op is between R and E3 and
-every older packet of the thread but a write micro-op has left W, ``eel_sched``
-asks for the buffer as the thread's head (``vec_sel_o``), and the thread's own
-turn issues the handler's first packet from it. Waiting for the older packets
+every older packet of the thread but a write micro-op has left W and the cycle
+after W, ``eel_sched`` takes the buffer as the thread's head, and the thread's
+own turn issues the handler's first packet from it. Waiting for the older packets
 keeps a packet that parks from removing a handler packet that has already
 emptied the buffer. A packet in W still counts, and its park, seen in W+1,
 blocks the thread's issue there. This costs no own turn, because W+1 of a
 packet issued in an own turn is never an own turn. In the cycle after the
 handler packet leaves the buffer, fetch restarts the thread behind that packet
 with the running loop state of ``eel_flow`` and shows no head packet for it.
-The restart waits for that cycle because the pop arrives late in the cycle from
-the thread select. In W, the entry keeps the younger packets
+The restart waits for that cycle because the grant arrives late in the cycle
+from the thread select. In W, the entry keeps the younger packets
 only if the handler packet came from the buffer for the current vector.
 Otherwise ``wdec_o`` marks the micro-op with ``exc``, which removes the younger
 packets, and fetch is redirected to the vector, or to the interrupted packet
@@ -812,10 +926,10 @@ is seen at 7, and the next own turn falls in cycle 9 at the latest. ``IrqLatency
 the 12-cycle bound.
 
 A debug access of a halted thread is a micro-op with ``ppkt_t.header.dbg`` set,
-which ``eel_sched`` issues in the thread's turn from ``dbg_req_o`` of
+which ``eel_sched`` grants in the thread's turn from ``dbg_req_o`` of
 ``eel_ctl``. It carries ``dbg_write``, ``dbg_cr`` and ``dbg_num``, the write
 data in ``slot[0].word`` and, for a read, the read operand in ``slot[0].a``.
-``eel_sched`` sets the scoreboard masks, and the R decoder builds the
+``eel_fetch`` builds it with its scoreboard masks, and the R decoder builds the
 micro-op below.
 ``eel_flow`` answers with ``dbg_rsp_o`` when it commits. The micro-op changes
 neither PC nor the trace.

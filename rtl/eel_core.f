@@ -5,6 +5,7 @@ eel_decode_slot.sv
 eel_predecode.sv
 eel_decode.sv
 eel_fetch_thread.sv
+eel_fetch_issue.sv
 eel_fetch.sv
 // sched
 eel_sched_issue.sv

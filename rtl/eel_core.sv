@@ -40,13 +40,11 @@ module eel_core
 
   // front end
   logic [MaxThreads-1:0]                head_valid;
-  ppkt_t [MaxThreads-1:0]               head_pkt;
-  logic                                 pop_valid;
-  tid_t                                 pop_tid;
+  pkt_summary_t [MaxThreads-1:0]        head_sum;
+  grant_t                               grant;
   logic [MaxThreads-1:0]                fetch_en;
 
   // pipeline
-  ppkt_t                                r_ppkt;
   pkt_t                                 r_pkt;
   pipe_t                                pipe;
   redirect_t                            redirect;
@@ -93,8 +91,9 @@ module eel_core
   logic [MaxThreads-1:0]                irq_ie;
   logic [MaxThreads-1:0][31:0]          evb;
   logic [MaxThreads-1:0][3:0][31:0]     run_loop;
-  logic [MaxThreads-1:0]                vec_sel;
   logic                                 vec_ready;
+  pkt_summary_t                         vec_sum;
+  logic [31:0]                          vec_pc;
   vec_issue_t                           vec_issue;
   irq_req_t [MaxThreads-1:0]            irq_park;
   dbg_req_t                             dbg_req;
@@ -117,15 +116,16 @@ module eel_core
     .loop_upd_i(loop_upd),
     .fetch_en_i(fetch_en),
     .sched_cfg_i(sched_cfg),
-    .pop_valid_i(pop_valid),
-    .pop_tid_i(pop_tid),
     .head_valid_o(head_valid),
-    .head_pkt_o(head_pkt),
+    .head_sum_o(head_sum),
+    .vec_ready_o(vec_ready),
+    .vec_sum_o(vec_sum),
+    .vec_pc_o(vec_pc),
+    .grant_i(grant),
+    .dbg_i(dbg_req),
+    .irq_req_i(irq_req),
     .evb_i(evb),
     .run_i(run_loop),
-    .vec_sel_i(vec_sel),
-    .vec_ready_o(vec_ready),
-    .r_pkt_i(r_ppkt),
     .r_pkt_o(r_pkt)
   );
 
@@ -135,10 +135,10 @@ module eel_core
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .head_valid_i(head_valid),
-    .head_pkt_i(head_pkt),
-    .pop_valid_o(pop_valid),
-    .pop_tid_o(pop_tid),
-    .r_pkt_o(r_ppkt),
+    .head_sum_i(head_sum),
+    .vec_ready_i(vec_ready),
+    .vec_sum_i(vec_sum),
+    .grant_o(grant),
     .pipe_o(pipe),
     .redirect_i(redirect),
     .wdec_i(wdec_q),
@@ -153,11 +153,9 @@ module eel_core
     .perf_empty_o(perf_empty),
     .irq_req_i(irq_req),
     .irq_ie_i(irq_ie),
-    .vec_sel_o(vec_sel),
     .vec_issue_o(vec_issue),
     .irq_park_o(irq_park),
-    .dbg_i(dbg_req),
-    .vec_ready_i(vec_ready)
+    .dbg_i(dbg_req)
   );
 
   eel_regfile #(
@@ -268,6 +266,7 @@ module eel_core
     .st_w_i(st_w),
     .trace_o(trace_o),
     .vec_issue_i(vec_issue),
+    .vec_pc_i(vec_pc),
     .irq_park_i(irq_park),
     .irq_ie_o(irq_ie),
     .evb_o(evb),

@@ -14,18 +14,19 @@ module eel_fetch
     input logic       [MaxThreads-1:0] fetch_en_i,
     input sched_cfg_t                  sched_cfg_i,
 
-    input  logic                   pop_valid_i,
-    input  tid_t                   pop_tid_i,
-    output logic  [MaxThreads-1:0] head_valid_o,
-    output ppkt_t [MaxThreads-1:0] head_pkt_o,
+    output logic         [MaxThreads-1:0] head_valid_o,
+    output pkt_summary_t [MaxThreads-1:0] head_sum_o,
+    output logic                          vec_ready_o,
+    output pkt_summary_t                  vec_sum_o,
+    output logic         [          31:0] vec_pc_o,
+    input  grant_t                        grant_i,
+    input  dbg_req_t                      dbg_i,
+    input  irq_req_t     [MaxThreads-1:0] irq_req_i,
 
-    input  logic [MaxThreads-1:0][     31:0] evb_i,
-    input  logic [MaxThreads-1:0][3:0][31:0] run_i,
-    input  logic [MaxThreads-1:0]            vec_sel_i,
-    output logic                             vec_ready_o,
+    input logic [MaxThreads-1:0][     31:0] evb_i,
+    input logic [MaxThreads-1:0][3:0][31:0] run_i,
 
-    input  ppkt_t r_pkt_i,
-    output pkt_t  r_pkt_o
+    output pkt_t r_pkt_o
 );
 
   `include "eel_assert.svh"
@@ -76,13 +77,11 @@ module eel_fetch
 
   // packet buffers, two per thread
   logic    [MaxThreads-1:0]                     head_v_q;
+  logic    [MaxThreads-1:0]                     head_v_d;
   logic    [MaxThreads-1:0]                     next_v_q;
+  logic    [MaxThreads-1:0]                     head_valid_q;
   ppkt_t   [MaxThreads-1:0]                     head_q;
   ppkt_t   [MaxThreads-1:0]                     next_q;
-  logic    [MaxThreads-1:0][           2:0]     head_words_q;
-  logic    [MaxThreads-1:0][           2:0]     next_words_q;
-  logic    [MaxThreads-1:0][           1:0]     head_low_q;
-  logic    [MaxThreads-1:0][           1:0]     next_low_q;
 
   // interrupt vector buffer of the reserved thread
   logic                                         vb_stale;
@@ -95,7 +94,10 @@ module eel_fetch
   logic                                         vb_err_q;
   logic    [     LineW-1:0]                     vb_line_q;
   logic                                         vb_v_q;
+  logic                                         vb_v_d;
   logic                                         vb_usable_q;
+  logic                                         vb_usable_d;
+  logic                                         vec_ready_q;
   ppkt_t                                        vb_pkt_q;
   logic    [  NumSlots-1:0][        31:0]       vb_words;
   logic    [           2:0]                     vb_nwords;
@@ -114,6 +116,7 @@ module eel_fetch
   logic                                         s2_fetch_err_q;
   logic    [          31:0]                     s2_pc_q;
   logic    [          31:0]                     s2_seq_pc;
+  logic    [          31:0]                     s2_next_pc;
   logic    [           1:0]                     s2_next_low_q;
   logic    [           1:0]                     s2_loop_end_q;
   logic    [           1:0]                     s2_loop_back_q;
@@ -148,8 +151,8 @@ module eel_fetch
 
   for (genvar t = 0; t < MaxThreads; t++) begin : g_thread
     assign redirect_hit[t] = redirect_i.valid && redirect_i.tid == tid_t'(t);
-    assign pop_hit[t] = pop_valid_i && pop_tid_i == tid_t'(t);
-    assign vec_pop[t] = pop_hit[t] && vec_sel_i[t];
+    assign vec_pop[t] = grant_i.vec && grant_i.tid == tid_t'(t);
+    assign pop_hit[t] = grant_i.head[t] || vec_pop[t];
     assign restart[t] = redirect_hit[t] || vec_pop_q[t];
 
     if (t < NUM_THREADS) begin : g_on
@@ -172,7 +175,7 @@ module eel_fetch
                                             {run_i[t][2], run_i[t][0]};
       assign restart_lc = redirect_hit[t] ? {redirect_i.lc1, redirect_i.lc0} :
                                             {run_i[t][3], run_i[t][1]};
-      // credit is taken from registers only, so the late pop from eel_sched never reaches the
+      // credit is taken from registers only, so the late grant from eel_sched never reaches the
       // decode arbiter, at the cost of one cycle before a freed buffer is refilled
       assign used = 2'(head_v_q[t]) + 2'(next_v_q[t]) + 2'(s2_valid_q && s2_tid_q == tid_t'(t));
       assign credit = used < 2'd2;
@@ -234,7 +237,7 @@ module eel_fetch
   // fetch arbitration
   // A thread being redirected asks for no line. A thread restarting behind
   // the vector packet may still be granted, and its request is dropped, so
-  // the late pop never reaches the fetch port.
+  // the late grant never reaches the fetch port.
   assign req_want = line_want & ~redirect_hit;
 
   tid_t req_rr_q;
@@ -330,9 +333,11 @@ module eel_fetch
   end
 
   // pre-decoder
-  // Only the vector buffer keeps seq_pc and next_pc from here, and its packet
-  // never takes a loop back edge.
-  assign s2_seq_pc = s2_pc_q + {27'd0, s2_nwords_q, 2'b00};
+  // The front end has moved past the packet in s2, so its decode address is
+  // the packet's following address. The vector packet never takes a loop
+  // back edge.
+  assign s2_seq_pc  = s2_pc_q + {27'd0, s2_nwords_q, 2'b00};
+  assign s2_next_pc = s2_vec_q ? s2_seq_pc : {t_pc[s2_tid_q][31:2], s2_next_low_q};
 
   ppkt_t dec_pkt;
   logic  dec_wr;
@@ -347,7 +352,7 @@ module eel_fetch
       .fetch_err_i(s2_fetch_err_q),
       .pc_i(s2_pc_q),
       .seq_pc_i(s2_seq_pc),
-      .next_pc_i(s2_seq_pc),
+      .next_pc_i(s2_next_pc),
       .loop_end_i(s2_loop_end_q),
       .loop_back_i(s2_loop_back_q),
       .pkt_o(dec_pkt)
@@ -355,7 +360,7 @@ module eel_fetch
 
   assign dec_wr = s2_valid_q && !s2_vec_q && !restart[s2_tid_q];
 
-  // The pop from eel_sched arrives late, so a thread restarts behind its
+  // The grant from eel_sched arrives late, so a thread restarts behind its
   // handler packet one cycle after the packet leaves the vector buffer. Its
   // stale head is hidden in that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -368,97 +373,64 @@ module eel_fetch
     end
   end
 
-  // The queues keep the word count instead of seq_pc, and next_pc is the
-  // address of the thread's following packet, found in the queue, the
-  // pre-decode register or the front end. Only the low two bits of next_pc,
-  // which a loop start address may set, are kept per entry.
-  ppkt_t queue_pkt;
-
-  always_comb begin
-    queue_pkt = dec_pkt;
-    queue_pkt.header.seq_pc = '0;
-    queue_pkt.header.next_pc = '0;
-  end
-
+  // packet queues
   for (genvar t = 0; t < MaxThreads; t++) begin : g_buf
     logic wr;
     assign wr = dec_wr && s2_tid_q == tid_t'(t);
+    assign head_v_d[t] = !restart[t] && (head_v_q[t] ? next_v_q[t] || !pop_hit[t] || wr : wr);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         head_v_q[t] <= 1'b0;
         next_v_q[t] <= 1'b0;
+        head_valid_q[t] <= 1'b0;
         head_q[t] <= '0;
         next_q[t] <= '0;
-        head_words_q[t] <= '0;
-        next_words_q[t] <= '0;
-        head_low_q[t] <= '0;
-        next_low_q[t] <= '0;
-      end else if (restart[t]) begin
-        head_v_q[t] <= 1'b0;
-        next_v_q[t] <= 1'b0;
       end else begin
-        unique case ({
-          head_v_q[t], next_v_q[t]
-        })
-          2'b00: begin
-            head_v_q[t] <= wr;
-            if (wr) begin
-              head_q[t] <= queue_pkt;
-              head_words_q[t] <= s2_nwords_q;
-              head_low_q[t] <= s2_next_low_q;
+        head_v_q[t] <= head_v_d[t];
+        head_valid_q[t] <= head_v_d[t] && !vec_pop[t];
+        if (restart[t]) begin
+          next_v_q[t] <= 1'b0;
+        end else begin
+          unique case ({
+            head_v_q[t], next_v_q[t]
+          })
+            2'b00: begin
+              if (wr) head_q[t] <= dec_pkt;
             end
-          end
-          2'b10: begin
-            if (pop_hit[t]) begin
-              head_v_q[t] <= wr;
-              if (wr) begin
-                head_q[t] <= queue_pkt;
-                head_words_q[t] <= s2_nwords_q;
-                head_low_q[t] <= s2_next_low_q;
-              end
-            end else if (wr) begin
-              next_v_q[t] <= 1'b1;
-              next_q[t] <= queue_pkt;
-              next_words_q[t] <= s2_nwords_q;
-              next_low_q[t] <= s2_next_low_q;
-            end
-          end
-          default: begin
-            if (pop_hit[t]) begin
-              head_q[t] <= next_q[t];
-              head_words_q[t] <= next_words_q[t];
-              head_low_q[t] <= next_low_q[t];
-              next_v_q[t] <= wr;
-              if (wr) begin
-                next_q[t] <= queue_pkt;
-                next_words_q[t] <= s2_nwords_q;
-                next_low_q[t] <= s2_next_low_q;
+            2'b10: begin
+              if (pop_hit[t]) begin
+                if (wr) head_q[t] <= dec_pkt;
+              end else if (wr) begin
+                next_v_q[t] <= 1'b1;
+                next_q[t] <= dec_pkt;
               end
             end
-          end
-        endcase
+            default: begin
+              if (pop_hit[t]) begin
+                head_q[t] <= next_q[t];
+                next_v_q[t] <= wr;
+                if (wr) next_q[t] <= dec_pkt;
+              end
+            end
+          endcase
+        end
       end
     end
   end
 
-  // head packets
-  logic [MaxThreads-1:0][31:0] follow_pc;
-
+  // scheduling view
+  // Every field that eel_sched reads comes straight from a register.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
-      if (next_v_q[t]) follow_pc[t] = next_q[t].header.pc;
-      else if (s2_valid_q && !s2_vec_q && s2_tid_q == tid_t'(t)) follow_pc[t] = s2_pc_q;
-      else follow_pc[t] = t_pc[t];
-
-      head_valid_o[t] = vec_sel_i[t] ? vec_ready_o && vb_tid_q == tid_t'(t) :
-                                       head_v_q[t] && !vec_pop_q[t];
-      head_pkt_o[t] = head_q[t];
-      head_pkt_o[t].header.seq_pc = head_q[t].header.pc + {27'd0, head_words_q[t], 2'b00};
-      head_pkt_o[t].header.next_pc = {follow_pc[t][31:2], head_low_q[t]};
-      if (vec_sel_i[t]) head_pkt_o[t] = vb_pkt_q;
+      head_sum_o[t] = head_q[t].summary;
     end
   end
+
+  assign head_valid_o = head_valid_q;
+  assign vec_ready_o  = vec_ready_q;
+  assign vec_sum_o    = vb_pkt_q.summary;
+  assign vec_pc_o     = vb_pkt_q.header.pc;
 
   // vector line parse
   // The first handler packet starts a line, so it never crosses one. It is
@@ -514,7 +486,36 @@ module eel_fetch
   assign vb_want = sched_cfg_i.resv_en && !vb_stale && !vb_v_q && !vb_line_v_q && !vb_inflight &&
                    !(s2_valid_q && s2_vec_q) && fetch_en_i[vb_tid_q];
   assign vb_dec = vb_line_v_q && !vb_stale;
-  assign vec_ready_o = sched_cfg_i.resv_en && vb_v_q && vb_usable_q && !vb_stale;
+
+  always_comb begin
+    vb_v_d = vb_v_q;
+    vb_usable_d = vb_usable_q;
+    if (vb_stale) begin
+      vb_v_d = 1'b0;
+    end else if (s2_valid_q && s2_vec_q) begin
+      vb_v_d = 1'b1;
+      vb_usable_d = loop_free(dec_pkt.header.loop_end, dec_pkt.summary.has_flow,
+                              flow_op_e'(vb_flow_op), vb_flow_cr);
+    end else if (vec_pop != '0) begin
+      vb_v_d = 1'b0;
+    end
+  end
+
+  // ready flag
+  // The flag is registered from the configuration and EVB of this cycle, so
+  // in the first cycle after a change it still describes the old vector.
+  // eel_sched takes no vector packet in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vb_v_q      <= 1'b0;
+      vb_usable_q <= 1'b0;
+      vec_ready_q <= 1'b0;
+    end else begin
+      vb_v_q      <= vb_v_d;
+      vb_usable_q <= vb_usable_d;
+      vec_ready_q <= sched_cfg_i.resv_en && !vb_stale && vb_v_d && vb_usable_d;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -523,14 +524,11 @@ module eel_fetch
       vb_line_v_q <= 1'b0;
       vb_err_q    <= 1'b0;
       vb_line_q   <= '0;
-      vb_v_q      <= 1'b0;
-      vb_usable_q <= 1'b0;
       vb_pkt_q    <= '0;
     end else if (vb_stale) begin
       vb_addr_q   <= vb_target;
       vb_tid_q    <= sched_cfg_i.resv_tid;
       vb_line_v_q <= 1'b0;
-      vb_v_q      <= 1'b0;
     end else begin
       if (imem_rsp_i.valid && flight2_q.vec && flight2_q.live && imem_rsp_i.code != RSP_RETRY) begin
         vb_line_v_q <= 1'b1;
@@ -540,21 +538,29 @@ module eel_fetch
         vb_line_v_q <= 1'b0;
       end
       if (s2_valid_q && s2_vec_q) begin
-        vb_v_q      <= 1'b1;
-        vb_usable_q <= loop_free(dec_pkt.header.loop_end, dec_pkt.summary.has_flow,
-                                 flow_op_e'(vb_flow_op), vb_flow_cr);
-        vb_pkt_q    <= dec_pkt;
-      end else if (vec_pop != '0) begin
-        vb_v_q <= 1'b0;
+        vb_pkt_q <= dec_pkt;
       end
     end
   end
 
-  // R-stage opcode decoder
+  // S select and R register, then the R-stage opcode decoder
+  ppkt_t r_ppkt;
+
+  eel_fetch_issue u_issue (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .head_i(head_q),
+      .vec_i(vb_pkt_q),
+      .grant_i(grant_i),
+      .dbg_i(dbg_i),
+      .irq_req_i(irq_req_i),
+      .r_pkt_o(r_ppkt)
+  );
+
   eel_decode u_decode (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .pkt_i(r_pkt_i),
+      .pkt_i(r_ppkt),
       .pkt_o(r_pkt_o)
   );
 
@@ -595,10 +601,35 @@ module eel_fetch
   `EEL_ASSERT(FeReqAligned, imem_req_o.valid |-> imem_req_o.addr[3:0] == 4'd0)
   `EEL_ASSERT(FeReqEnabled, imem_req_o.valid |-> fetch_en_i[imem_req_o.tid])
   `EEL_ASSERT(FeReqThread, imem_req_o.valid |-> 32'(imem_req_o.tid) < NUM_THREADS)
-  `EEL_ASSERT(FePopValid, pop_valid_i && !vec_sel_i[pop_tid_i] |-> head_v_q[pop_tid_i])
-  `EEL_ASSERT(FeVecPopReady, pop_valid_i && vec_sel_i[pop_tid_i] |-> vec_ready_o)
-  `EEL_ASSERT(FeVecSelReserved, vec_sel_i != '0 |-> sched_cfg_i.resv_en &&
-              vec_sel_i == MaxThreads'(1) << sched_cfg_i.resv_tid)
+  `EEL_ASSERT(FePopValid, grant_i.head != '0 |-> (grant_i.head & ~head_valid_o) == '0)
+  `EEL_ASSERT(FeVecPopReady, grant_i.vec |-> vec_ready_o)
+  `EEL_ASSERT(FeVecReserved, grant_i.vec |-> sched_cfg_i.resv_en &&
+              grant_i.tid == sched_cfg_i.resv_tid)
+  `EEL_ASSERT(FeVecFresh, grant_i.vec |-> !vb_stale && vb_tid_q == grant_i.tid)
+  `EEL_ASSERT(FeVecReadyLate, $stable(sched_cfg_i) && $stable(evb_i) |->
+              vec_ready_o == (sched_cfg_i.resv_en && vb_v_q && vb_usable_q && !vb_stale))
+  `EEL_ASSERT(FeHeadHidden, head_valid_o == (head_v_q & ~vec_pop_q))
+
+`ifndef SYNTHESIS
+  // following address of each queued packet, found behind it in the queue,
+  // the pre-decode register or the front end
+  logic [MaxThreads-1:0][31:0] follow_head;
+  logic [MaxThreads-1:0][31:0] follow_next;
+
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      follow_next[t] = s2_valid_q && !s2_vec_q && s2_tid_q == tid_t'(t) ? s2_pc_q : t_pc[t];
+      follow_head[t] = next_v_q[t] ? next_q[t].header.pc : follow_next[t];
+    end
+  end
+
+  for (genvar t = 0; t < MaxThreads; t++) begin : g_follow
+    `EEL_ASSERT(FeHeadNextPc, head_v_q[t] && !restart[t] |->
+                head_q[t].header.next_pc[31:2] == follow_head[t][31:2])
+    `EEL_ASSERT(FeNextNextPc, next_v_q[t] && !restart[t] |->
+                next_q[t].header.next_pc[31:2] == follow_next[t][31:2])
+  end
+`endif
   `EEL_ASSERT(FeVecAligned, vb_addr_q[3:0] == 4'd0)
   `EEL_ASSERT(FeVecOneFlight, !(vb_want && vb_inflight))
   `EEL_ASSERT(FeNextNeedsHead, (next_v_q & ~head_v_q) == '0)

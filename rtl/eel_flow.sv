@@ -48,6 +48,7 @@ module eel_flow
   output trace_t                        trace_o,
 
   input  vec_issue_t                    vec_issue_i,
+  input  logic [31:0]                   vec_pc_i,
   input  irq_req_t [MaxThreads-1:0]     irq_park_i,
   output logic [MaxThreads-1:0]         irq_ie_o,
   output logic [MaxThreads-1:0][31:0]   evb_o,
@@ -446,6 +447,7 @@ module eel_flow
     .sched_wr_data_o(sched_wr_data_o),
     .dbg_commit_o(dbg_commit),
     .vec_issue_i(vec_issue_i),
+    .vec_pc_i(vec_pc_i),
     .irq_park_i(irq_park_i),
     .rf_trace_i(rf_trace_i),
     .st_w_i(st_w_i),

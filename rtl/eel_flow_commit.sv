@@ -36,6 +36,7 @@ module eel_flow_commit
   output logic                          dbg_commit_o,
 
   input  vec_issue_t                    vec_issue_i,
+  input  logic [31:0]                   vec_pc_i,
   input  irq_req_t [MaxThreads-1:0]     irq_park_i,
 
   // read only with TRACE set
@@ -161,7 +162,7 @@ module eel_flow_commit
     for (int t = 0; t < MaxThreads; t++) begin
       fast_d[t] = fast_q[t];
       if (vec_issue_i.valid && vec_issue_i.tid == tid_t'(t)) begin
-        fast_d[t] = vec_issue_i.pc == {evb_q[t][31:7], VecIrq};
+        fast_d[t] = vec_pc_i == {evb_q[t][31:7], VecIrq};
       end
       if (((pipe_i[StW].valid && w_i.irq) || w_kill || evb_write) && w_tid == tid_t'(t)) begin
         fast_d[t] = 1'b0;

@@ -332,6 +332,16 @@ package eel_pkg;
     pkt_summary_t          summary;
   } ppkt_t;
 
+  // S-stage grant, at most one of head, vec, write, dbg and irq set
+  typedef struct packed {
+    logic [MaxThreads-1:0] head;
+    logic                  vec;
+    logic                  write;
+    logic                  dbg;
+    logic                  irq;
+    tid_t                  tid;
+  } grant_t;
+
   // stage occupancy, owned by eel_sched
   typedef struct packed {
     logic valid;
@@ -460,9 +470,8 @@ package eel_pkg;
   } irq_req_t;
 
   typedef struct packed {
-    logic        valid;
-    tid_t        tid;
-    logic [31:0] pc;
+    logic valid;
+    tid_t tid;
   } vec_issue_t;
 
   typedef struct packed {
@@ -624,5 +633,80 @@ package eel_pkg;
     logic                   cr_en;
     cr_num_e                cr_num;
   } flow_stage_t;
+
+  // injected micro-ops
+  // The R decoder builds the operation from dbg_write, dbg_cr and dbg_num, or
+  // from the line in slot X0. The scoreboard masks are set here because the
+  // scheduler reads them in S.
+  function automatic reg_ref_t dbg_reg(input logic cr, input logic [4:0] num);
+    reg_ref_t r;
+    logic     reg_cr;
+
+    reg_cr = 1'b1;
+    unique case (num)
+      CR_M0:   r.id = IdM0;
+      CR_M1:   r.id = IdM1;
+      CR_CS0:  r.id = IdCs0;
+      CR_CS1:  r.id = IdCs1;
+      default: begin
+        r.id   = reg_id_t'(num);
+        reg_cr = 1'b0;
+      end
+    endcase
+    if (!cr) begin
+      r.id = reg_id_t'(num);
+    end
+    r.en   = !cr || reg_cr;
+    r.pair = 1'b0;
+    return r;
+  endfunction
+
+  function automatic pkt_summary_t dbg_summary(input logic write, input logic cr,
+                                               input logic [4:0] num);
+    pkt_summary_t sum;
+    // a debug access never reads or writes a pair
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg_ref_t     r;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    sum = '0;
+    r   = dbg_reg(cr, num);
+    if (write) begin
+      sum.wr_short[r.id] = r.en;
+      sum.cr_wr = cr;
+    end else begin
+      sum.rd_mask[r.id] = r.en;
+      sum.cr_rd = 1'b1;
+    end
+    sum.has_flow  = cr || !write;
+    sum.flow_slot = 2'(SlotX0);
+    return sum;
+  endfunction
+
+  function automatic ppkt_t dbg_packet(input logic write, input logic cr, input logic [4:0] num,
+                                       input logic [31:0] data);
+    ppkt_t pkt;
+
+    pkt = '0;
+    pkt.header.dbg = 1'b1;
+    pkt.dbg_write = write;
+    pkt.dbg_cr = cr;
+    pkt.dbg_num = num;
+    pkt.slot[SlotX0].word = data;
+    if (!write) begin
+      pkt.slot[SlotX0].a = dbg_reg(cr, num);
+    end
+    pkt.summary = dbg_summary(write, cr, num);
+    return pkt;
+  endfunction
+
+  function automatic ppkt_t irq_packet(input logic [IrqLineW-1:0] line);
+    ppkt_t pkt;
+
+    pkt = '0;
+    pkt.header.irq = 1'b1;
+    pkt.slot[SlotX0].word[IrqLineW-1:0] = line;
+    return pkt;
+  endfunction
 
 endpackage

@@ -8,12 +8,12 @@ module eel_sched
   input logic clk_i,
   input logic rst_ni,
 
-  input  logic  [MaxThreads-1:0] head_valid_i,
-  input  ppkt_t [MaxThreads-1:0] head_pkt_i,
-  output logic                   pop_valid_o,
-  output tid_t                   pop_tid_o,
+  input  logic         [MaxThreads-1:0] head_valid_i,
+  input  pkt_summary_t [MaxThreads-1:0] head_sum_i,
+  input  logic                          vec_ready_i,
+  input  pkt_summary_t                  vec_sum_i,
+  output grant_t                        grant_o,
 
-  output ppkt_t r_pkt_o,
   output pipe_t pipe_o,
 
   // only the valid, tid and outcome fields are used here
@@ -35,20 +35,12 @@ module eel_sched
 
   input  irq_req_t [MaxThreads-1:0] irq_req_i,
   input  logic     [MaxThreads-1:0] irq_ie_i,
-  output logic     [MaxThreads-1:0] vec_sel_o,
   output vec_issue_t                vec_issue_o,
   output irq_req_t [MaxThreads-1:0] irq_park_o,
-  input  dbg_req_t                  dbg_i,
-  input  logic                      vec_ready_i
+  input  dbg_req_t                  dbg_i
 );
 
   typedef logic [MaxThreads-1:0] thread_vec_t;
-
-  // memop slot of a first pass, kept until its write micro-op issues
-  typedef struct packed {
-    logic   slot;
-    pslot_t pslot;
-  } memop_slot_t;
 
   // stage occupancy
   logic          [ NumStages-1:0] valid_q;
@@ -63,13 +55,16 @@ module eel_sched
   logic          [ NumStages-1:0] mwr_d;
   logic          [ NumStages-1:0] irq_st_q;
   logic          [ NumStages-1:0] live;
-  ppkt_t                          r_pkt_q;
+  pkt_summary_t                   r_sum_q;
+  pkt_summary_t                   r_sum_d;
 
   // packet that left W in the last cycle, decided on wdec_i now
   logic                           dec_valid_q;
   tid_t                           dec_tid_q;
   logic                           dec_first_q;
   logic                           dec_wait_q;
+  logic                           dec_plain_q;
+  thread_vec_t                    decided;
 
   // wake records
   logic                           wake_e3_q;
@@ -92,6 +87,14 @@ module eel_sched
   thread_vec_t                    hold;
   thread_vec_t                    head_cr_rd;
 
+  // heads as the scheduler sees them, with the vector packet in place of the
+  // reserved thread's queue head
+  logic                           resv_en_q;
+  tid_t                           resv_tid_q;
+  logic                           vec_ready;
+  thread_vec_t                    head_valid;
+  pkt_summary_t  [MaxThreads-1:0] head_sum;
+
   // selection
   tid_t                           turn;
   thread_vec_t                    grant;
@@ -99,11 +102,6 @@ module eel_sched
   tid_t                           sel_tid;
 
   // memop write micro-op
-  memop_slot_t                    memop_r;
-  memop_slot_t                    memop_e1_q;
-  memop_slot_t                    memop_e2_q;
-  memop_slot_t                    memop_e3_q;
-  ppkt_t                          write_pkt;
   logic                           write_slot;
   tid_t                           write_tid;
 
@@ -126,7 +124,6 @@ module eel_sched
   logic                           dbg_sent;
   logic                           op_slot;
   tid_t                           op_tid;
-  ppkt_t                          op_pkt;
 
   // removal events
   always_comb begin
@@ -156,14 +153,12 @@ module eel_sched
   // until its outcome is seen.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
-      logic decided;
-
-      decided      = dec_valid_q && dec_tid_q == tid_t'(t);
+      decided[t]   = dec_valid_q && dec_tid_q == tid_t'(t);
       in_r[t]      = valid_q[StR] && tid_q[StR] == tid_t'(t);
       in_e1[t]     = valid_q[StE1] && tid_q[StE1] == tid_t'(t);
       in_e2[t]     = valid_q[StE2] && tid_q[StE2] == tid_t'(t);
-      in_flight[t] = decided;
-      wait_hold[t] = decided && dec_wait_q;
+      in_flight[t] = decided[t];
+      wait_hold[t] = decided[t] && dec_wait_q;
       write_due[t] = 1'b0;
       for (int s = 0; s < NumStages; s++) begin
         if (valid_q[s] && tid_q[s] == tid_t'(t)) begin
@@ -192,6 +187,19 @@ module eel_sched
     end
   end
 
+  // vector packet
+  // The ready flag of eel_fetch is registered from the reservation of the
+  // last cycle, so it is not used in the cycle after a reservation change.
+  assign vec_ready = vec_ready_i && sched_cfg_i.resv_en == resv_en_q &&
+                     sched_cfg_i.resv_tid == resv_tid_q;
+
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      head_valid[t] = vec_sel[t] ? vec_ready : head_valid_i[t];
+      head_sum[t]   = vec_sel[t] ? vec_sum_i : head_sum_i[t];
+    end
+  end
+
   // holds other than the hazards and the memop hold
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
@@ -204,7 +212,7 @@ module eel_sched
                 irq_hold[t] ||
                 write_due[t] ||
                 (step[t] && in_flight[t]);
-      head_cr_rd[t] = head_pkt_i[t].summary.cr_rd;
+      head_cr_rd[t] = head_sum[t].cr_rd;
     end
   end
 
@@ -213,9 +221,9 @@ module eel_sched
   ) u_issue (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .head_valid_i (head_valid_i),
-    .head_pkt_i   (head_pkt_i),
-    .r_pkt_i      (r_pkt_q),
+    .head_valid_i (head_valid),
+    .head_sum_i   (head_sum),
+    .r_sum_i      (r_sum_q),
     .in_r_i       (in_r),
     .in_e1_i      (in_e1),
     .in_e2_i      (in_e2),
@@ -265,7 +273,7 @@ module eel_sched
     .irq_req_i    (irq_req_i),
     .irq_ie_i     (irq_ie_i),
     .dbg_i        (dbg_i),
-    .vec_ready_i  (vec_ready_i),
+    .vec_ready_i  (vec_ready),
     .sched_cfg_i  (sched_cfg_i),
     .run_halt_i   (run_ctl_i.halt),
     .turn_i       (turn),
@@ -276,6 +284,7 @@ module eel_sched
     .stage_tid_i  (tid_q),
     .stage_irq_i  (irq_st_q),
     .stage_mwr_i  (mwr_q),
+    .decided_i    (decided & {MaxThreads{dec_plain_q}}),
     .write_due_i  (write_due),
     .wait_hold_i  (wait_hold),
     .wdec_kill_i  (wdec_kill),
@@ -296,8 +305,7 @@ module eel_sched
     .dbg_slot_o   (dbg_slot),
     .dbg_sent_o   (dbg_sent),
     .op_slot_o    (op_slot),
-    .op_tid_o     (op_tid),
-    .op_pkt_o     (op_pkt)
+    .op_tid_o     (op_tid)
   );
 
   // write micro-op
@@ -305,45 +313,49 @@ module eel_sched
   // turn belongs to its write micro-op. It takes no ready check and pops
   // nothing from fetch. A first pass removed in this cycle takes its write
   // micro-op with it.
-  assign memop_r.slot = is_memop(
-      r_pkt_q.slot[SlotD1].valid, r_pkt_q.slot[SlotD1].sub, r_pkt_q.slot[SlotD1].word[27:24]
-  );
-  assign memop_r.pslot = memop_r.slot ? r_pkt_q.slot[SlotD1] : r_pkt_q.slot[SlotD0];
   assign write_slot = live[StE3] && first_q[StE3];
   assign write_tid = tid_q[StE3];
 
-  always_comb begin
-    write_pkt = '0;
-    write_pkt.header.mwr = 1'b1;
-    write_pkt.summary.is_wait = wait_q[StE3];
-    write_pkt.slot[SlotD0+int'(memop_e3_q.slot)] = memop_e3_q.pslot;
-  end
-
-  // a memop packet holds exactly one access, and only a memop has group 01 form 11
-  function automatic logic is_memop(logic valid, logic sub, logic [3:0] major);
-    return valid && !sub && major == 4'b0111;
-  endfunction
-
   assign state_o          = state;
-  assign pop_valid_o      = issue;
-  assign pop_tid_o        = sel_tid;
-  assign r_pkt_o          = r_pkt_q;
   assign perf_issue_o     = issue;
   assign perf_issue_tid_o = sel_tid;
   assign perf_empty_o     = !issue && !write_slot;
 
   // eel_flow claims the buffer only for a handler that runs ahead of its micro-op
-  assign vec_sel_o         = vec_sel;
   assign vec_issue_o.valid = issue && vec_early[sel_tid];
   assign vec_issue_o.tid   = sel_tid;
-  assign vec_issue_o.pc    = head_pkt_i[sel_tid].header.pc;
+
+  // grant to eel_fetch
+  always_comb begin
+    grant_o       = '0;
+    grant_o.head  = grant & ~vec_sel;
+    grant_o.vec   = issue && vec_sel[sel_tid];
+    grant_o.write = write_slot;
+    grant_o.dbg   = op_slot && dbg_slot;
+    grant_o.irq   = op_slot && !dbg_slot;
+    grant_o.tid   = tid_d[StR];
+  end
+
+  // R-stage summary, a copy of the one eel_fetch registers with its packet
+  always_comb begin
+    r_sum_d = '0;
+    if (write_slot) begin
+      r_sum_d.is_wait = wait_q[StE3];
+    end else if (op_slot) begin
+      if (dbg_slot) begin
+        r_sum_d = dbg_summary(dbg_i.write, dbg_i.cr, dbg_i.num);
+      end
+    end else if (issue) begin
+      r_sum_d = head_sum[sel_tid];
+    end
+  end
 
   // next stage occupancy
   always_comb begin
     valid_d[StR] = issue || write_slot || op_slot;
     tid_d[StR]   = write_slot ? write_tid : op_slot ? op_tid : sel_tid;
-    wait_d[StR]  = write_slot ? wait_q[StE3] : !op_slot && head_pkt_i[sel_tid].summary.is_wait;
-    first_d[StR] = issue && head_pkt_i[sel_tid].summary.has_memop;
+    wait_d[StR]  = write_slot ? wait_q[StE3] : !op_slot && head_sum[sel_tid].is_wait;
+    first_d[StR] = issue && head_sum[sel_tid].has_memop;
     mwr_d[StR]   = write_slot;
     for (int s = StE1; s < NumStages; s++) begin
       valid_d[s] = live[s-1];
@@ -366,6 +378,10 @@ module eel_sched
       dec_tid_q   <= '0;
       dec_first_q <= 1'b0;
       dec_wait_q  <= 1'b0;
+      dec_plain_q <= 1'b0;
+      resv_en_q   <= 1'b0;
+      resv_tid_q  <= '0;
+      r_sum_q     <= '0;
     end else begin
       valid_q       <= valid_d;
       tid_q         <= tid_d;
@@ -380,27 +396,10 @@ module eel_sched
       dec_tid_q   <= tid_q[StW];
       dec_first_q <= first_q[StW];
       dec_wait_q  <= wait_q[StW];
-    end
-  end
-
-  // R-stage packet and memop slots
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_pkt_q    <= '0;
-      memop_e1_q <= '0;
-      memop_e2_q <= '0;
-      memop_e3_q <= '0;
-    end else begin
-      if (write_slot) begin
-        r_pkt_q <= write_pkt;
-      end else if (op_slot) begin
-        r_pkt_q <= op_pkt;
-      end else if (issue) begin
-        r_pkt_q <= head_pkt_i[sel_tid];
-      end
-      memop_e1_q <= memop_r;
-      memop_e2_q <= memop_e1_q;
-      memop_e3_q <= memop_e2_q;
+      dec_plain_q <= !irq_st_q[StW] && !mwr_q[StW];
+      resv_en_q   <= sched_cfg_i.resv_en;
+      resv_tid_q  <= sched_cfg_i.resv_tid;
+      r_sum_q     <= r_sum_d;
     end
   end
 
@@ -460,12 +459,12 @@ module eel_sched
         irq_entered_q <= 1'b1;
       end
       if (!irq_timing_q) begin
-        irq_timing_q <= irq_seen && vec_ready_i && !irq_live[resv] && irq_cfg_q == sched_cfg_i;
+        irq_timing_q <= irq_seen && vec_ready && !irq_live[resv] && irq_cfg_q == sched_cfg_i;
         irq_wait_q   <= 4'd1;
       end else if (irq_done ||
                    !(irq_seen || irq_live[resv] || vec_owed[resv] || irq_entered ||
                      irq_entered_q) ||
-                   !vec_ready_i || irq_cfg_q != sched_cfg_i || halt[resv]) begin
+                   !vec_ready || irq_cfg_q != sched_cfg_i || halt[resv]) begin
         irq_timing_q <= 1'b0;
       end else begin
         irq_wait_q <= irq_wait_q + 4'd1;
@@ -487,9 +486,7 @@ module eel_sched
   logic [1:0] cfg_age;
   logic       resv_eligible;
   logic       resv_eligible_q;
-  logic       resv_en_q;
   logic       resv_turn_q;
-  tid_t       resv_tid_q;
   logic       resv_entered;
   logic [2:0] resv_missed;
   logic [2:0] resv_missed_q;
@@ -504,7 +501,7 @@ module eel_sched
     end
 
     resv_eligible = sched_cfg_i.resv_en && exists[resv] && cfg_age == 2'd3 &&
-                    state[resv] == TS_RUNNING && head_valid_i[resv] &&
+                    state[resv] == TS_RUNNING && head_valid[resv] &&
                     !redirect_kill[resv] && !wdec_kill[resv] &&
                     !halt[resv] && !run_ctl_i.halt[resv] && !step[resv] &&
                     !wait_hold[resv] && !(irq_req_i[resv].valid && irq_ie_i[resv]) &&
@@ -520,17 +517,13 @@ module eel_sched
       cfg_prev_q      <= '0;
       cfg_age_q       <= '0;
       resv_eligible_q <= 1'b0;
-      resv_en_q       <= 1'b0;
       resv_turn_q     <= 1'b0;
-      resv_tid_q      <= '0;
       resv_missed_q   <= '0;
     end else begin
       cfg_prev_q      <= sched_cfg_i;
       cfg_age_q       <= cfg_age;
       resv_eligible_q <= resv_eligible;
-      resv_en_q       <= sched_cfg_i.resv_en;
       resv_turn_q     <= turn == resv;
-      resv_tid_q      <= resv;
       resv_missed_q   <= resv_missed;
     end
   end
@@ -575,14 +568,14 @@ module eel_sched
     shadow[StR] = '{
       valid: valid_q[StR],
       tid: tid_q[StR],
-      mwr: r_pkt_q.header.mwr,
-      wr_short: r_pkt_q.summary.wr_short,
-      wr_long: r_pkt_q.summary.wr_long,
-      pwr_short: r_pkt_q.summary.pwr_short,
-      pwr_long: r_pkt_q.summary.pwr_long,
-      usr_wr: r_pkt_q.summary.usr_wr,
-      hist_wr: r_pkt_q.summary.hist_wr,
-      cr_wr: r_pkt_q.summary.cr_wr
+      mwr: mwr_q[StR],
+      wr_short: r_sum_q.wr_short,
+      wr_long: r_sum_q.wr_long,
+      pwr_short: r_sum_q.pwr_short,
+      pwr_long: r_sum_q.pwr_long,
+      usr_wr: r_sum_q.usr_wr,
+      hist_wr: r_sum_q.hist_wr,
+      cr_wr: r_sum_q.cr_wr
     };
     for (int s = StE1; s < NumStages; s++) begin
       shadow[s] = shadow_q[s];
@@ -605,17 +598,17 @@ module eel_sched
       logic long_hit;
 
       older     = shadow[StR].valid && shadow[s].valid && shadow[s].tid == shadow[StR].tid;
-      short_hit = |(r_pkt_q.summary.rd_mask & shadow[s].wr_short) ||
-                  |(r_pkt_q.summary.prd_mask & shadow[s].pwr_short);
-      long_hit  = |(r_pkt_q.summary.rd_mask & shadow[s].wr_long) ||
-                  |(r_pkt_q.summary.prd_mask & shadow[s].pwr_long) ||
-                  (r_pkt_q.summary.usr_rd && shadow[s].usr_wr) ||
-                  (r_pkt_q.summary.hist_rd && shadow[s].hist_wr) ||
-                  (r_pkt_q.summary.cr_rd && shadow[s].cr_wr);
+      short_hit = |(r_sum_q.rd_mask & shadow[s].wr_short) ||
+                  |(r_sum_q.prd_mask & shadow[s].pwr_short);
+      long_hit  = |(r_sum_q.rd_mask & shadow[s].wr_long) ||
+                  |(r_sum_q.prd_mask & shadow[s].pwr_long) ||
+                  (r_sum_q.usr_rd && shadow[s].usr_wr) ||
+                  (r_sum_q.hist_rd && shadow[s].hist_wr) ||
+                  (r_sum_q.cr_rd && shadow[s].cr_wr);
       sb_short_hit |= older && short_hit && s < ShortDistance;
       sb_long_hit  |= older && long_hit && s < LongDistance;
-      sb_store_hit |= older && (r_pkt_q.summary.has_store || r_pkt_q.summary.has_memop) &&
-                      !r_pkt_q.header.mwr && s < StoreDistance;
+      sb_store_hit |= older && (r_sum_q.has_store || r_sum_q.has_memop) &&
+                      !mwr_q[StR] && s < StoreDistance;
     end
   end
 
@@ -658,11 +651,8 @@ module eel_sched
   // a first pass on a wrong path gets no decision, and its write micro-op goes on empty
   `EEL_ASSERT(WriteCancelled, valid_q[StE2] && mwr_q[StE2] |-> $past(
                               !(wdec_i.valid && !wdec_i.commit && wdec_i.tid == tid_q[StE1])))
-  `EEL_ASSERT(WriteOnlyMemop, !write_slot || is_memop(
-                             memop_e3_q.pslot.valid, memop_e3_q.pslot.sub,
-                             memop_e3_q.pslot.word[27:24]))
   `EEL_ASSERT(FirstNotWrite, (first_q & mwr_q) == '0)
-  `EEL_ASSERT_KNOWN(PopKnown, {pop_valid_o, pop_tid_o})
+  `EEL_ASSERT_KNOWN(GrantKnown, grant_o)
   `EEL_ASSERT_KNOWN(PipeKnown, pipe_o)
   `EEL_ASSERT_KNOWN(StateKnown, state_o)
 

@@ -10,7 +10,10 @@ module eel_sched_irq
 
   input irq_req_t [MaxThreads-1:0] irq_req_i,
   input logic     [MaxThreads-1:0] irq_ie_i,
+  // only the valid and tid fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
   input dbg_req_t                  dbg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input logic                      vec_ready_i,
   // only the reservation fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -27,6 +30,7 @@ module eel_sched_irq
   input tid_t [ NumStages-1:0] stage_tid_i,
   input logic [ NumStages-1:0] stage_irq_i,
   input logic [ NumStages-1:0] stage_mwr_i,
+  input logic [MaxThreads-1:0] decided_i,
   input logic [MaxThreads-1:0] write_due_i,
   input logic [MaxThreads-1:0] wait_hold_i,
   input logic [MaxThreads-1:0] wdec_kill_i,
@@ -51,8 +55,7 @@ module eel_sched_irq
   output logic                      dbg_slot_o,
   output logic                      dbg_sent_o,
   output logic                      op_slot_o,
-  output tid_t                      op_tid_o,
-  output ppkt_t                     op_pkt_o
+  output tid_t                      op_tid_o
 );
 
   typedef logic [MaxThreads-1:0] thread_vec_t;
@@ -87,9 +90,11 @@ module eel_sched_irq
   // down the pipe behind its older packets. The reserved thread's handler
   // packet can follow it at once from the vector buffer while the micro-op is
   // between R and E3 and no older packet other than a write micro-op is left
-  // in R to W. A packet in W still counts because its park is seen only in the
-  // next cycle, and a handler packet removed then would have used up the
-  // buffer.
+  // in R to W or in the cycle after W. A packet in W still counts because its
+  // park is seen only in the next cycle, and a handler packet removed then
+  // would have used up the buffer. A packet one cycle past W still counts
+  // because its EVB write reaches the ready flag of the buffer only in the
+  // cycle after.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
       irq_pend[t] = exists[t] && irq_req_i[t].valid && irq_ie_i[t] &&
@@ -97,7 +102,7 @@ module eel_sched_irq
       irq_live[t] = 1'b0;
       irq_early[t] = 1'b0;
       irq_near[t] = 1'b0;
-      older_live[t] = 1'b0;
+      older_live[t] = decided_i[t];
       for (int s = 0; s < NumStages; s++) begin
         if (stage_valid_i[s] && stage_tid_i[s] == tid_t'(t) && stage_irq_i[s]) begin
           irq_live[t] = 1'b1;
@@ -149,55 +154,6 @@ module eel_sched_irq
                state_i[turn_i] == TS_HALTED && exists[turn_i];
 
     op_slot = !write_slot_i && (dbg_slot || marker_slot);
-  end
-
-  // debug and entry micro-ops
-  // The R decoder builds the operation from dbg or irq. The scoreboard masks
-  // are set here because the scheduler reads them in S.
-  always_comb begin
-    reg_id_t id;
-    logic    reg_cr;
-
-    op_pkt_o = '0;
-    reg_cr = 1'b1;
-    unique case (dbg_i.num)
-      CR_M0:   id = IdM0;
-      CR_M1:   id = IdM1;
-      CR_CS0:  id = IdCs0;
-      CR_CS1:  id = IdCs1;
-      default: begin
-        id = reg_id_t'(dbg_i.num);
-        reg_cr = 1'b0;
-      end
-    endcase
-    if (!dbg_i.cr) begin
-      id = reg_id_t'(dbg_i.num);
-    end
-
-    if (dbg_slot) begin
-      op_pkt_o.header.dbg = 1'b1;
-      op_pkt_o.dbg_write = dbg_i.write;
-      op_pkt_o.dbg_cr = dbg_i.cr;
-      op_pkt_o.dbg_num = dbg_i.num;
-      op_pkt_o.slot[SlotX0].word = dbg_i.data;
-      if (dbg_i.write && !dbg_i.cr) begin
-        op_pkt_o.summary.wr_short[id] = 1'b1;
-      end else begin
-        if (dbg_i.write) begin
-          op_pkt_o.summary.wr_short[id] = reg_cr;
-          op_pkt_o.summary.cr_wr = 1'b1;
-        end else begin
-          op_pkt_o.slot[SlotX0].a = '{en: !dbg_i.cr || reg_cr, pair: 1'b0, id: id};
-          op_pkt_o.summary.rd_mask[id] = !dbg_i.cr || reg_cr;
-          op_pkt_o.summary.cr_rd = 1'b1;
-        end
-        op_pkt_o.summary.has_flow = 1'b1;
-        op_pkt_o.summary.flow_slot = 2'(SlotX0);
-      end
-    end else begin
-      op_pkt_o.header.irq = 1'b1;
-      op_pkt_o.slot[SlotX0].word[IrqLineW-1:0] = irq_req_i[marker_tid].line;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -8,11 +8,11 @@ module eel_sched_issue
   input logic clk_i,
   input logic rst_ni,
 
-  input logic  [MaxThreads-1:0] head_valid_i,
-  // only the scheduling summary is used here
+  input logic         [MaxThreads-1:0] head_valid_i,
+  // the packet flags are not used here
   /* verilator lint_off UNUSEDSIGNAL */
-  input ppkt_t [MaxThreads-1:0] head_pkt_i,
-  input ppkt_t                  r_pkt_i,
+  input pkt_summary_t [MaxThreads-1:0] head_sum_i,
+  input pkt_summary_t                  r_sum_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
   input logic [MaxThreads-1:0] in_r_i,
@@ -79,11 +79,11 @@ module eel_sched_issue
       cr_busy   = 1'b0;
 
       if (in_r_i[t]) begin
-        reg_busy |= r_pkt_i.summary.wr_short | r_pkt_i.summary.wr_long;
-        pred_busy |= r_pkt_i.summary.pwr_short | r_pkt_i.summary.pwr_long;
-        usr_busy |= r_pkt_i.summary.usr_wr;
-        hist_busy |= r_pkt_i.summary.hist_wr;
-        cr_busy |= r_pkt_i.summary.cr_wr;
+        reg_busy |= r_sum_i.wr_short | r_sum_i.wr_long;
+        pred_busy |= r_sum_i.pwr_short | r_sum_i.pwr_long;
+        usr_busy |= r_sum_i.usr_wr;
+        hist_busy |= r_sum_i.hist_wr;
+        cr_busy |= r_sum_i.cr_wr;
       end
       if (in_e1_i[t]) begin
         reg_busy |= far_e1_q.wr;
@@ -100,14 +100,14 @@ module eel_sched_issue
         cr_busy |= far_e2_q.cr_wr;
       end
 
-      hazard[t] = |(head_pkt_i[t].summary.rd_mask & reg_busy) ||
-                  |(head_pkt_i[t].summary.prd_mask & pred_busy) ||
-                  (head_pkt_i[t].summary.usr_rd && usr_busy) ||
-                  (head_pkt_i[t].summary.hist_rd && hist_busy) ||
-                  (head_pkt_i[t].summary.cr_rd && cr_busy);
+      hazard[t] = |(head_sum_i[t].rd_mask & reg_busy) ||
+                  |(head_sum_i[t].prd_mask & pred_busy) ||
+                  (head_sum_i[t].usr_rd && usr_busy) ||
+                  (head_sum_i[t].hist_rd && hist_busy) ||
+                  (head_sum_i[t].cr_rd && cr_busy);
 
       // store rule
-      if ((head_pkt_i[t].summary.has_store || head_pkt_i[t].summary.has_memop)
+      if ((head_sum_i[t].has_store || head_sum_i[t].has_memop)
           && (in_r_i[t] || in_e1_i[t])) begin
         hazard[t] = 1'b1;
       end
@@ -119,11 +119,11 @@ module eel_sched_issue
       far_e1_q <= '0;
       far_e2_q <= '0;
     end else begin
-      far_e1_q.wr      <= r_pkt_i.summary.wr_long;
-      far_e1_q.pwr     <= r_pkt_i.summary.pwr_long;
-      far_e1_q.usr_wr  <= r_pkt_i.summary.usr_wr;
-      far_e1_q.hist_wr <= r_pkt_i.summary.hist_wr;
-      far_e1_q.cr_wr   <= r_pkt_i.summary.cr_wr;
+      far_e1_q.wr      <= r_sum_i.wr_long;
+      far_e1_q.pwr     <= r_sum_i.pwr_long;
+      far_e1_q.usr_wr  <= r_sum_i.usr_wr;
+      far_e1_q.hist_wr <= r_sum_i.hist_wr;
+      far_e1_q.cr_wr   <= r_sum_i.cr_wr;
       far_e2_q         <= far_e1_q;
     end
   end
@@ -138,7 +138,7 @@ module eel_sched_issue
 
       others = woken_i;
       others[t] = 1'b0;
-      memop_head[t] = head_pkt_i[t].summary.has_memop;
+      memop_head[t] = head_sum_i[t].has_memop;
       memop_hold[t] = memop_head[t] &&
                       ((!replay_i[t] && |others) || after_write_q[t]) &&
                       !(sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t));
@@ -248,15 +248,15 @@ module eel_sched_issue
     logic   close_e1;
     logic   close_e2;
 
-    head.rd_mask = head_pkt_i[sel_tid].summary.rd_mask;
-    head.prd_mask = head_pkt_i[sel_tid].summary.prd_mask;
-    head.usr_rd = head_pkt_i[sel_tid].summary.usr_rd;
-    head.hist_rd = head_pkt_i[sel_tid].summary.hist_rd;
-    head.cr_rd = head_pkt_i[sel_tid].summary.cr_rd;
-    head.ordered = head_pkt_i[sel_tid].summary.has_store || head_pkt_i[sel_tid].summary.has_memop;
-    close_r = too_close(1, head, r_pkt_i.summary.wr_short, r_pkt_i.summary.wr_long,
-                        r_pkt_i.summary.pwr_short, r_pkt_i.summary.pwr_long, r_pkt_i.summary.usr_wr,
-                        r_pkt_i.summary.hist_wr, r_pkt_i.summary.cr_wr);
+    head.rd_mask = head_sum_i[sel_tid].rd_mask;
+    head.prd_mask = head_sum_i[sel_tid].prd_mask;
+    head.usr_rd = head_sum_i[sel_tid].usr_rd;
+    head.hist_rd = head_sum_i[sel_tid].hist_rd;
+    head.cr_rd = head_sum_i[sel_tid].cr_rd;
+    head.ordered = head_sum_i[sel_tid].has_store || head_sum_i[sel_tid].has_memop;
+    close_r = too_close(1, head, r_sum_i.wr_short, r_sum_i.wr_long,
+                        r_sum_i.pwr_short, r_sum_i.pwr_long, r_sum_i.usr_wr,
+                        r_sum_i.hist_wr, r_sum_i.cr_wr);
     close_e1 = too_close(2, head, '0, far_e1_q.wr, '0, far_e1_q.pwr, far_e1_q.usr_wr,
                          far_e1_q.hist_wr, far_e1_q.cr_wr);
     close_e2 = too_close(3, head, '0, far_e2_q.wr, '0, far_e2_q.pwr, far_e2_q.usr_wr,

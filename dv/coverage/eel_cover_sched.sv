@@ -11,8 +11,7 @@ module eel_cover_sched
   // observers look at a few fields of whole structs
   /* verilator lint_off UNUSEDSIGNAL */
   input sched_cfg_t                     sched_cfg_i,
-  input logic                           pop_valid_i,
-  input tid_t                           pop_tid_i,
+  input grant_t                         grant_i,
   input kill_t                          abandon_i,
   input vec_issue_t                     vec_issue_i
   /* verilator lint_on UNUSEDSIGNAL */
@@ -46,11 +45,16 @@ module eel_cover_sched
   `EEL_COVER(ParkedToHalted, seen[TS_PARKED][TS_HALTED])
   `EEL_COVER(WaitingToHalted, seen[TS_WAITING][TS_HALTED])
 
+  // packets taken from a queue head or the vector buffer
+  logic pop_valid;
+
+  assign pop_valid = grant_i.head != '0 || grant_i.vec;
+
   // modes, with and without reservation
-  `EEL_COVER(IssueInterleaved, pop_valid_i && !sched_cfg_i.dynamic && !sched_cfg_i.resv_en)
-  `EEL_COVER(IssueInterleavedResv, pop_valid_i && !sched_cfg_i.dynamic && sched_cfg_i.resv_en)
-  `EEL_COVER(IssueDynamic, pop_valid_i && sched_cfg_i.dynamic && !sched_cfg_i.resv_en)
-  `EEL_COVER(IssueDynamicResv, pop_valid_i && sched_cfg_i.dynamic && sched_cfg_i.resv_en)
+  `EEL_COVER(IssueInterleaved, pop_valid && !sched_cfg_i.dynamic && !sched_cfg_i.resv_en)
+  `EEL_COVER(IssueInterleavedResv, pop_valid && !sched_cfg_i.dynamic && sched_cfg_i.resv_en)
+  `EEL_COVER(IssueDynamic, pop_valid && sched_cfg_i.dynamic && !sched_cfg_i.resv_en)
+  `EEL_COVER(IssueDynamicResv, pop_valid && sched_cfg_i.dynamic && sched_cfg_i.resv_en)
 
   // Turns rotate every cycle, so one thread issuing in two cycles in a row
   // has taken at least one turn that was not its own.
@@ -62,12 +66,12 @@ module eel_cover_sched
       pop_valid_q <= 1'b0;
       pop_tid_q   <= '0;
     end else begin
-      pop_valid_q <= pop_valid_i;
-      pop_tid_q   <= pop_tid_i;
+      pop_valid_q <= pop_valid;
+      pop_tid_q   <= grant_i.tid;
     end
   end
 
-  `EEL_COVER(TurnTaken, pop_valid_i && pop_valid_q && pop_tid_i == pop_tid_q &&
+  `EEL_COVER(TurnTaken, pop_valid && pop_valid_q && grant_i.tid == pop_tid_q &&
                         sched_cfg_i.dynamic)
 
   // halts and interrupts
@@ -83,8 +87,7 @@ bind eel_sched eel_cover_sched #(
   .rst_ni(rst_ni),
   .state_i(state_o),
   .sched_cfg_i(sched_cfg_i),
-  .pop_valid_i(pop_valid_o),
-  .pop_tid_i(pop_tid_o),
+  .grant_i(grant_o),
   .abandon_i(abandon_o),
   .vec_issue_i(vec_issue_o)
 );

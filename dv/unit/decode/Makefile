@@ -5,7 +5,8 @@ VERILATOR ?= verilator
 SEEDS ?= 1 2 3
 
 RTL := $(ROOT)/rtl/eel_pkg.sv $(ROOT)/rtl/eel_decode_slot.sv $(ROOT)/rtl/eel_predecode.sv \
-  $(ROOT)/rtl/eel_decode.sv $(ROOT)/rtl/eel_fetch_thread.sv $(ROOT)/rtl/eel_fetch.sv
+  $(ROOT)/rtl/eel_decode.sv $(ROOT)/rtl/eel_fetch_thread.sv $(ROOT)/rtl/eel_fetch_issue.sv \
+  $(ROOT)/rtl/eel_fetch.sv
 VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -I$(ROOT)/rtl \
   $(ROOT)/rtl/eel_lint.vlt
 
@@ -35,7 +36,7 @@ run: $(BUILD)/decode/Vtb_decode $(BUILD)/fetch/Vtb_fetch
 	  $(BUILD)/fetch/Vtb_fetch +test=random +seed=$$s +iretry=$$r > $(BUILD)/fetch.$$s.$$r.log; \
 	  grep '^PASS' $(BUILD)/fetch.$$s.$$r.log; \
 	done; done
-	@set -e; for t in loop turns rate longloop resv looperr; do \
+	@set -e; for t in loop turns rate longloop resv looperr inject; do \
 	  $(BUILD)/fetch/Vtb_fetch +test=$$t > $(BUILD)/fetch.$$t.log; \
 	  grep -E "^($$t|PASS|FAIL)" $(BUILD)/fetch.$$t.log; \
 	  grep -q '^PASS' $(BUILD)/fetch.$$t.log; \

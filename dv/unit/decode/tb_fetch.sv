@@ -16,14 +16,27 @@ module tb_fetch;
   logic                        pop_valid;
   tid_t                        pop_tid;
   logic       [MaxThreads-1:0] head_valid;
-  ppkt_t      [MaxThreads-1:0] head_pkt;
 
-  logic       [MaxThreads-1:0][     31:0] evb;
-  logic       [MaxThreads-1:0][3:0][31:0] run_loop;
-  logic       [MaxThreads-1:0]            vec_sel;
-  logic                                   vec_ready;
-  ppkt_t                                  r_ppkt;
-  pkt_t                                   r_pkt;
+  pkt_summary_t [MaxThreads-1:0]            head_sum;
+  logic                                     vec_ready;
+  pkt_summary_t                             vec_sum;
+  logic         [          31:0]            vec_pc;
+  grant_t                                   grant;
+  grant_t                                   inject;
+  dbg_req_t                                 dbg;
+  irq_req_t     [MaxThreads-1:0]            irq_req;
+  logic         [MaxThreads-1:0][     31:0] evb;
+  logic         [MaxThreads-1:0][3:0][31:0] run_loop;
+  pkt_t                                     r_pkt;
+
+  // a queue head pop as eel_sched grants it, or an injected grant
+  always_comb begin
+    grant = inject;
+    if (pop_valid) begin
+      grant.head[pop_tid] = 1'b1;
+      grant.tid = pop_tid;
+    end
+  end
 
   eel_fetch #(
       .NUM_THREADS(NumThreads)
@@ -36,33 +49,66 @@ module tb_fetch;
       .loop_upd_i(loop_upd),
       .fetch_en_i(fetch_en),
       .sched_cfg_i(sched_cfg),
-      .pop_valid_i(pop_valid),
-      .pop_tid_i(pop_tid),
       .head_valid_o(head_valid),
-      .head_pkt_o(head_pkt),
+      .head_sum_o(head_sum),
+      .vec_ready_o(vec_ready),
+      .vec_sum_o(vec_sum),
+      .vec_pc_o(vec_pc),
+      .grant_i(grant),
+      .dbg_i(dbg),
+      .irq_req_i(irq_req),
       .evb_i(evb),
       .run_i(run_loop),
-      .vec_sel_i(vec_sel),
-      .vec_ready_o(vec_ready),
-      .r_pkt_i(r_ppkt),
       .r_pkt_o(r_pkt)
   );
 
-  // R-stage register as eel_sched keeps it, and a check of the decoded header
-  logic [31:0] r_pc;
-  logic        r_valid;
-  int          r_errors = 0;
+  // R packet of every pop, against the summary that the scheduler saw and the
+  // header of the reference walk
+  typedef struct {
+    logic [31:0] pc;
+    logic [31:0] seq_pc;
+    logic [31:0] next_pc;
+    logic [1:0]  loop_end;
+    logic [1:0]  loop_back;
+    logic        fetch_err;
+    logic        bad;
+  } exp_t;
+
+  exp_t         pop_exp;
+  logic         pop_exp_on = 1'b0;
+  exp_t         r_exp;
+  logic         r_exp_on;
+  int           r_thread;
+  pkt_summary_t r_sum;
+  logic         r_valid;
+  int           r_errors = 0;
 
   always_ff @(posedge clk) begin
-    r_valid <= rst_n && pop_valid;
-    if (pop_valid) begin
-      r_ppkt <= head_pkt[pop_tid];
-      r_pc   <= head_pkt[pop_tid].header.pc;
-    end
-    if (r_valid && (r_pkt.header.pc !== r_pc || r_pkt.summary.rd_mask !== r_ppkt.summary.rd_mask ||
-                    r_pkt.header.illegal !== r_ppkt.header.illegal)) begin
+    r_valid  <= rst_n && pop_valid;
+    r_exp_on <= rst_n && pop_valid && pop_exp_on;
+    r_exp    <= pop_exp;
+    r_thread <= int'(pop_tid);
+    if (pop_valid) r_sum <= head_sum[pop_tid];
+    if (r_valid && r_pkt.summary !== r_sum) begin
       r_errors++;
-      $display("FAIL cycle %0d R packet pc %h, expected %h", cycle, r_pkt.header.pc, r_pc);
+      $display("FAIL cycle %0d T%0d R packet summary differs from the head summary", cycle,
+               r_thread);
+    end
+    if (r_exp_on && (r_pkt.header.pc !== r_exp.pc || r_pkt.header.seq_pc !== r_exp.seq_pc ||
+                     r_pkt.header.next_pc !== r_exp.next_pc ||
+                     r_pkt.header.loop_end !== r_exp.loop_end ||
+                     r_pkt.header.loop_back !== r_exp.loop_back ||
+                     r_pkt.header.fetch_err !== r_exp.fetch_err ||
+                     (r_exp.bad && !r_pkt.header.illegal))) begin
+      r_errors++;
+      if (r_errors < 10) begin
+        $display(
+            "FAIL cycle %0d T%0d pc %h/%h seq %h/%h next %h/%h end %b/%b back %b/%b err %b/%b bad %b ill %b",
+            cycle, r_thread, r_pkt.header.pc, r_exp.pc, r_pkt.header.seq_pc, r_exp.seq_pc,
+            r_pkt.header.next_pc, r_exp.next_pc, r_pkt.header.loop_end, r_exp.loop_end,
+            r_pkt.header.loop_back, r_exp.loop_back, r_pkt.header.fetch_err, r_exp.fetch_err,
+            r_exp.bad, r_pkt.header.illegal);
+      end
     end
   end
 
@@ -133,16 +179,6 @@ module tb_fetch;
   end
 
   // reference walk of each thread, packet by packet
-  typedef struct {
-    logic [31:0] pc;
-    logic [31:0] seq_pc;
-    logic [31:0] next_pc;
-    logic [1:0]  loop_end;
-    logic [1:0]  loop_back;
-    logic        fetch_err;
-    logic        bad;
-  } exp_t;
-
   typedef struct {
     int          due;
     logic        level;
@@ -353,10 +389,9 @@ module tb_fetch;
     upd_q[t].delete();
   endtask
 
+  // the packet is checked in R, one cycle after its pop
   task automatic check_pop(int t);
     exp_t e;
-    ppkt_t p;
-    p = head_pkt[t];
     e = walk(t);
     popped++;
     if (e.loop_back != 2'b00) begin
@@ -365,18 +400,8 @@ module tb_fetch;
     end
     if (e.fetch_err) n_ferr++;
     if (e.bad) n_bad++;
-    if (p.header.pc !== e.pc || p.header.seq_pc !== e.seq_pc || p.header.next_pc !== e.next_pc ||
-        p.header.loop_end !== e.loop_end || p.header.loop_back !== e.loop_back ||
-        p.header.fetch_err !== e.fetch_err || (e.bad && !p.header.illegal)) begin
-      errors++;
-      if (errors < 10) begin
-        $display(
-            "FAIL cycle %0d T%0d pc %h/%h seq %h/%h next %h/%h end %b/%b back %b/%b err %b/%b bad %b ill %b",
-            cycle, t, p.header.pc, e.pc, p.header.seq_pc, e.seq_pc, p.header.next_pc, e.next_pc,
-            p.header.loop_end, e.loop_end, p.header.loop_back, e.loop_back, p.header.fetch_err,
-            e.fetch_err, e.bad, p.header.illegal);
-      end
-    end
+    pop_exp = e;
+    pop_exp_on = 1'b1;
   endtask
 
   // one cycle of stimulus: redirects, loop updates and pops
@@ -446,6 +471,7 @@ module tb_fetch;
   task automatic step();
     @(posedge clk);
     #1;
+    pop_exp_on = 1'b0;
     cycle++;
   endtask
 
@@ -463,8 +489,9 @@ module tb_fetch;
     sched_cfg = '0;
     evb = '0;
     run_loop = '0;
-    vec_sel = '0;
-    r_ppkt = '0;
+    inject = '0;
+    dbg = '0;
+    irq_req = '0;
     retry_pct = 0;
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -730,12 +757,12 @@ module tb_fetch;
             next      = 1 - t;
             // packets behind the fault are popped but never reach W
             if (since[t] < 0) begin
-              if (head_pkt[t].header.fetch_err) begin
+              if (u_dut.head_q[t].header.fetch_err) begin
                 faults[t]++;
-                if (head_pkt[t].header.pc !== fault_pc[t]) begin
+                if (u_dut.head_q[t].header.pc !== fault_pc[t]) begin
                   errors++;
                   $display("FAIL looperr T%0d fetch error at %h, expected %h", t,
-                           head_pkt[t].header.pc, fault_pc[t]);
+                           u_dut.head_q[t].header.pc, fault_pc[t]);
                 end
                 since[t] = 0;
               end
@@ -766,6 +793,167 @@ module tb_fetch;
         errors++;
         $display("FAIL looperr loop start copy not rebuilt");
       end
+
+    end else if (test == "inject") begin
+      // the grants other than a queue head: the memop write pass, the debug and
+      // entry micro-ops and the vector packet, with the vector buffer following
+      // changes of EVB and of the reserved thread
+      uop_t         first;
+      pkt_summary_t sum;
+      int           waited;
+      retry_pct = 0;
+      for (int i = 0; i < MemWords; i++) mem[i] = {2'b10, 2'b00, 2'b00, body() [25:0]};
+      mem[32'h100/4] = {2'b10, 2'b00, 2'b01, 2'b11, 2'd1, 2'd2, 1'b0, 5'd5, 6'd3, 5'd7, 3'd0};
+      put_packet(32'h460, 2, 2'b00);
+      starts = '{32'h0};
+      sched_cfg.resv_en = 1'b1;
+      sched_cfg.resv_tid = 2'd0;
+      evb[0] = 32'h400;
+      evb[1] = 32'ha00;
+      fetch_en = 4'b0011;
+      do_redirect(0, 32'h100, 32'h0, 0, 32'h0, 0);
+      step();
+      do_redirect(1, 32'h200, 32'h0, 0, 32'h0, 0);
+      step();
+      redirect = '0;
+
+      // memop first pass, then three cycles of thread 1, then the write pass
+      waited = 0;
+      while (!(head_valid[0] && vec_ready) && waited < 50) begin
+        step();
+        waited++;
+      end
+      if (vec_pc !== 32'h460 || vec_sum.has_mem) begin
+        errors++;
+        $display("FAIL inject vector packet at %h, expected 460", vec_pc);
+      end
+      pop_valid = 1'b1;
+      pop_tid   = 2'd0;
+      check_pop(0);
+      step();
+      pop_valid = 1'b0;
+      first = r_pkt.uop[SlotD1];
+      if (!first.mem.memop || !r_pkt.summary.has_memop) begin
+        errors++;
+        $display("FAIL inject first pass is no memop");
+      end
+      for (int c = 0; c < 3; c++) begin
+        pop_valid = head_valid[1];
+        pop_tid   = 2'd1;
+        if (pop_valid) check_pop(1);
+        step();
+      end
+      pop_valid = 1'b0;
+      inject = '0;
+      inject.write = 1'b1;
+      inject.tid = 2'd0;
+      step();
+      inject = '0;
+      if (!r_pkt.header.mwr || r_pkt.uop[SlotD1] !== first || r_pkt.uop[SlotD0].cls != UC_NOP ||
+          r_pkt.summary != '0) begin
+        errors++;
+        $display("FAIL inject write pass mwr %b memop %b", r_pkt.header.mwr,
+                 r_pkt.uop[SlotD1].mem.memop);
+      end
+
+      // debug write of R7, debug read of M1 and an entry micro-op on line 19
+      dbg = '{valid: 1'b1, tid: 2'd3, write: 1'b1, cr: 1'b0, num: 5'd7, data: 32'hdead_beef};
+      inject.dbg = 1'b1;
+      inject.tid = 2'd3;
+      step();
+      if (!r_pkt.header.dbg || r_pkt.uop[0].cls != UC_ALU || r_pkt.uop[0].op != 6'(ALU_MOVI) ||
+          r_pkt.uop[0].imm !== 32'hdead_beef || r_pkt.uop[0].d.id != 6'd7 ||
+          r_pkt.summary !== dbg_summary(1'b1, 1'b0, 5'd7)) begin
+        errors++;
+        $display("FAIL inject debug write");
+      end
+      dbg = '{valid: 1'b1, tid: 2'd3, write: 1'b0, cr: 1'b1, num: 5'(CR_M1), data: 32'h0};
+      step();
+      sum = '0;
+      sum.rd_mask[IdM1] = 1'b1;
+      sum.cr_rd = 1'b1;
+      sum.has_flow = 1'b1;
+      if (!r_pkt.header.dbg || r_pkt.uop[0].fl.op != FL_TFRRC || r_pkt.uop[0].a.id != IdM1 ||
+          !r_pkt.uop[0].a.en || r_pkt.summary !== sum) begin
+        errors++;
+        $display("FAIL inject debug read of M1");
+      end
+      dbg = '0;
+      irq_req[1] = '{valid: 1'b1, line: 5'd19};
+      inject = '0;
+      inject.irq = 1'b1;
+      inject.tid = 2'd1;
+      step();
+      inject = '0;
+      irq_req = '0;
+      if (!r_pkt.header.irq || r_pkt.header.dbg || r_pkt.uop[0].imm[4:0] != 5'd19 ||
+          r_pkt.summary != '0) begin
+        errors++;
+        $display("FAIL inject entry micro-op");
+      end
+
+      // vector packet, then thread 0 goes on behind it
+      waited = 0;
+      while (!vec_ready && waited < 50) begin
+        step();
+        waited++;
+      end
+      inject.vec = 1'b1;
+      inject.tid = 2'd0;
+      step();
+      inject = '0;
+      if (r_pkt.header.pc !== 32'h460 || r_pkt.header.seq_pc !== 32'h468 ||
+          r_pkt.header.next_pc !== 32'h468 || head_valid[0] || vec_ready) begin
+        errors++;
+        $display("FAIL inject vector packet pc %h seq %h next %h head %b ready %b",
+                 r_pkt.header.pc, r_pkt.header.seq_pc, r_pkt.header.next_pc, head_valid[0],
+                 vec_ready);
+      end
+      w_pc[0] = 32'h468;
+      w_sa[0] = '{default: '0};
+      w_lc[0] = '{default: '0};
+      upd_q[0].delete();
+      waited = 0;
+      while (!head_valid[0] && waited < 50) begin
+        step();
+        waited++;
+      end
+      pop_valid = 1'b1;
+      pop_tid   = 2'd0;
+      check_pop(0);
+      step();
+      pop_valid = 1'b0;
+      step();
+
+      // The ready flag may still describe the old vector in the first cycle
+      // after a change, never in the second.
+      for (int k = 0; k < 2; k++) begin
+        logic [31:0] want;
+        waited = 0;
+        while (!vec_ready && waited < 50) begin
+          step();
+          waited++;
+        end
+        if (k == 0) evb[0] = 32'h800;
+        else sched_cfg.resv_tid = 2'd1;
+        want = k == 0 ? 32'h860 : 32'ha60;
+        step();
+        step();
+        if (vec_ready) begin
+          errors++;
+          $display("FAIL inject vector buffer ready two cycles after a change");
+        end
+        waited = 0;
+        while (!vec_ready && waited < 50) begin
+          step();
+          waited++;
+        end
+        if (vec_pc !== want || !vec_ready) begin
+          errors++;
+          $display("FAIL inject vector buffer at %h, expected %h", vec_pc, want);
+        end
+      end
+      $display("inject: write pass, debug and entry micro-ops and vector packets checked");
 
     end else if (test == "rate") begin
       // one thread popping whenever it can, one-word packets

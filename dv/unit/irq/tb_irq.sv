@@ -271,8 +271,9 @@ module tb_irq
         end
       end
     end
-    if (lat_open && u_core.pop_valid && u_core.pop_tid == 2'd0 &&
-        u_core.head_pkt[0].header.pc == Vector) begin
+    if (lat_open && u_core.grant.tid == 2'd0 &&
+        ((u_core.grant.head[0] && u_core.u_fetch.head_q[0].header.pc == Vector) ||
+         (u_core.grant.vec && u_core.vec_pc == Vector))) begin
       int unsigned latency;
       latency = cycle - lat_start;
       lat_open = 0;
