@@ -19,6 +19,7 @@ module eel_flow_fv
   input rf_trace_t                           rf_trace_i,
   input trace_st_t [NumPorts-1:0]            st_w_i,
   input vec_issue_t                          vec_issue_i,
+  input logic      [31:0]                    vec_pc_i,
   input irq_req_t  [MaxThreads-1:0]          irq_park_i
 );
 
@@ -99,6 +100,7 @@ module eel_flow_fv
     .st_w_i          (st_w_i),
     .trace_o         (trace),
     .vec_issue_i     (vec_issue_i),
+    .vec_pc_i        (vec_pc_i),
     .irq_park_i      (irq_park_i),
     .irq_ie_o        (irq_ie),
     .evb_o           (evb),

@@ -92,8 +92,9 @@ module eel_fetch_issue
 
   `EEL_ASSERT(FiOneGrant, $onehot0({grant_i.head, grant_i.vec, grant_i.write, grant_i.dbg,
                                     grant_i.irq}))
-  `EEL_ASSERT(FiWriteOnlyMemop, grant_i.write |-> is_memop(
-              memop_e3_q.pslot.valid, memop_e3_q.pslot.sub, memop_e3_q.pslot.word[27:24]))
+  `EEL_ASSERT(FiWriteOnlyMemop, grant_i.write |-> is_memop(memop_e3_q.pslot.valid,
+                                                           memop_e3_q.pslot.sub,
+                                                           memop_e3_q.pslot.word[27:24]))
   `EEL_ASSERT(FiHeadThread, grant_i.head != '0 |-> grant_i.head[grant_i.tid])
   `EEL_ASSERT(FiDebugThread, grant_i.dbg |-> grant_i.tid == dbg_i.tid && dbg_i.valid)
   `EEL_ASSERT(FiEntryLine, grant_i.irq |-> irq_req_i[grant_i.tid].valid)

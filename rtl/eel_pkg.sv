@@ -644,10 +644,10 @@ package eel_pkg;
 
     reg_cr = 1'b1;
     unique case (num)
-      CR_M0:   r.id = IdM0;
-      CR_M1:   r.id = IdM1;
-      CR_CS0:  r.id = IdCs0;
-      CR_CS1:  r.id = IdCs1;
+      CR_M0:  r.id = IdM0;
+      CR_M1:  r.id = IdM1;
+      CR_CS0: r.id = IdCs0;
+      CR_CS1: r.id = IdCs1;
       default: begin
         r.id   = reg_id_t'(num);
         reg_cr = 1'b0;

@@ -84,11 +84,12 @@ module tb_fetch;
   int           r_errors = 0;
 
   always_ff @(posedge clk) begin
-    r_valid  <= rst_n && pop_valid;
-    r_exp_on <= rst_n && pop_valid && pop_exp_on;
+    r_valid  <= rst_n && (pop_valid || inject.vec);
+    r_exp_on <= rst_n && (pop_valid || inject.vec) && pop_exp_on;
     r_exp    <= pop_exp;
-    r_thread <= int'(pop_tid);
+    r_thread <= int'(grant.tid);
     if (pop_valid) r_sum <= head_sum[pop_tid];
+    else if (inject.vec) r_sum <= vec_sum;
     if (r_valid && r_pkt.summary !== r_sum) begin
       r_errors++;
       $display("FAIL cycle %0d T%0d R packet summary differs from the head summary", cycle,
@@ -131,6 +132,7 @@ module tb_fetch;
   int                         n_stop = 0;
   int                         n_starve = 0;
   int                         n_copy_err      [MaxThreads][2] = '{default: '{default: 0}};
+  int                         n_vec = 0;
   int                         cycle = 0;
   string                      test;
 
@@ -404,6 +406,28 @@ module tb_fetch;
     pop_exp_on = 1'b1;
   endtask
 
+  // The vector packet is walked from its own address without loop prediction,
+  // and the thread goes on behind it with the loop state of run_loop.
+  task automatic check_vec(int t);
+    exp_t e;
+    if (vec_pc !== {evb[t][31:7], 7'h60}) begin
+      errors++;
+      $display("FAIL cycle %0d vector packet at %h for EVB %h", cycle, vec_pc, evb[t]);
+    end
+    w_pc[t] = vec_pc;
+    w_lc[t] = '{default: '0};
+    e = walk(t);
+    n_vec++;
+    pop_exp = e;
+    pop_exp_on = 1'b1;
+    w_sa[t][0] = run_loop[t][0];
+    w_lc[t][0] = run_loop[t][1];
+    w_sa[t][1] = run_loop[t][2];
+    w_lc[t][1] = run_loop[t][3];
+    w_err_on[t] = 1'b0;
+    upd_q[t].delete();
+  endtask
+
   // one cycle of stimulus: redirects, loop updates and pops
   task automatic drive(int pop_pct, int redirect_per_mille, logic [MaxThreads-1:0] pop_mask);
     int t;
@@ -435,11 +459,21 @@ module tb_fetch;
       end
     end
 
+    // now and then the reserved thread takes its packet from the vector buffer
+    inject = '0;
+    t = int'(sched_cfg.resv_tid);
+    if (sched_cfg.resv_en && vec_ready && !busy[t] && pop_mask[t] && $urandom_range(99) < 3) begin
+      inject.vec = 1'b1;
+      inject.tid = tid_t'(t);
+      check_vec(t);
+    end
+
     t = $urandom_range(NumThreads - 1);
     for (int i = 0; i < NumThreads; i++) begin
       int u;
       u = (t + i) % NumThreads;
-      if (!pop_valid && pop_mask[u] && head_valid[u] && $urandom_range(99) < pop_pct) begin
+      if (!pop_valid && !inject.vec && pop_mask[u] && head_valid[u] &&
+          $urandom_range(99) < pop_pct) begin
         pop_valid = 1'b1;
         pop_tid   = tid_t'(u);
         if (!busy[u]) check_pop(u);
@@ -986,6 +1020,11 @@ module tb_fetch;
     $display(
         "loop lines: %0d back edges from the buffer, %0d thread-cycles stopped at the loop end, %0d released",
         n_reload, n_stop, n_starve);
+    $display("vector packets: %0d", n_vec);
+    if (test == "random" && n_vec == 0) begin
+      errors++;
+      $display("FAIL no vector packet taken");
+    end
     errors += r_errors;
     if (errors == 0 && popped > 0)
       $display("PASS fetch test=%s seed=%0d packets=%0d", test, seed, popped);

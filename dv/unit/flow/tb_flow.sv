@@ -55,6 +55,7 @@ module tb_flow
   trace_t                      trace;
 
   vec_issue_t                      vec_issue;
+  logic [31:0]                     vec_pc;
   irq_req_t [MaxThreads-1:0]       irq_park;
   logic [MaxThreads-1:0]           irq_ie;
   logic [MaxThreads-1:0][31:0]     evb;
@@ -95,6 +96,7 @@ module tb_flow
     .st_w_i(st_w),
     .trace_o(trace),
     .vec_issue_i(vec_issue),
+    .vec_pc_i(vec_pc),
     .irq_park_i(irq_park),
     .irq_ie_o(irq_ie),
     .evb_o(evb),
@@ -158,7 +160,7 @@ module tb_flow
       // a handler packet taken from the vector buffer is reported as it issues
       vec_issue.valid <= issue && next.from_vector;
       vec_issue.tid <= next.tid;
-      vec_issue.pc <= next.pkt.header.pc;
+      vec_pc <= next.pkt.header.pc;
     end
   end
 
@@ -1210,6 +1212,7 @@ module tb_flow
     pc_wr_data = '0;
     sched_cfg = '0;
     vec_issue = '0;
+    vec_pc = '0;
     irq_park = '0;
     rf_trace = '0;
     st_w = '0;
