@@ -14,8 +14,62 @@ and run in the Verilator tests.
 the machine has cores (``FORMAL_JOBS``) and prints one line per proof. Any
 result other than PASS, including a timeout or an undecided induction, fails
 the run.
-``formal/run.sh --faults`` plants one fault per proof in a copy of the RTL
-under ``build/formal/faults`` and expects the proof to fail.
+``formal/run.sh --faults`` plants each fault of its list in a copy of the RTL
+under ``build/formal/faults`` and expects the proof named with it to fail.
+
+Scheduler harness
+-----------------
+
+``formal/eel_sched_fv.sv`` drives every input of ``eel_sched`` freely,
+within the assumptions listed below, and derives what each packet in the
+pipeline must be from the scheduler's grant alone. eel_fetch is not part of the
+proof. Its side of the S/R partition is replaced by free head-valid bits and
+scheduling summaries, and by the harness's own record of the packet that the
+grant places in R.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Driven as
+   * - ``head_valid_i``, ``head_sum_i``
+     - free per thread, any summary
+   * - ``vec_ready_i``, ``vec_sum_i``
+     - free, any summary
+   * - ``redirect_i``, ``wake_i``, ``run_ctl_i``, ``sched_cfg_i``
+     - free
+   * - ``irq_req_i``, ``irq_ie_i``, ``dbg_i``
+     - free
+   * - ``wdec_i``
+     - constrained to the packet that left W in the last cycle
+   * - ``rst_ni``
+     - low in the first cycle only
+
+The R-stage record is registered from ``grant_o``. It holds the thread, the
+kind (write, entry or debug micro-op) and the summary of the granted packet:
+the summary of the queue head or of the vector buffer, the ``is_wait`` bit of
+the first pass in E3 for a write micro-op, ``dbg_summary`` of ``eel_pkg`` for a
+debug micro-op and no summary for an entry micro-op. Every stage after R is a
+shadow copy of this record. The harness asserts that the grant is consistent
+with what eel_fetch can build from it:
+
+* at most one of ``head``, ``vec``, ``write``, ``dbg`` and ``irq`` is set,
+* ``head[t]`` is set only with ``head_valid_i[t]`` and names thread t,
+* ``vec`` is set only with ``vec_ready_i`` and names the reserved thread under
+  a reservation that is enabled and unchanged since the last cycle, because
+  eel_fetch registers its ready bit from the last cycle's reservation,
+* ``write`` is set exactly when a live first pass of a memop is in E3, and
+  names its thread,
+* ``dbg`` names the halted thread of a valid debug request, and ``irq`` names
+  an existing thread whose interrupt request is valid with IE set,
+* a queue head or vector packet is granted only to a RUNNING thread that
+  exists, and in interleaved mode only in its own turn.
+
+It also asserts that the scheduler's own R summary (``r_sum_q``), stage flags
+and E1 and E2 write masks match the record. Both proofs below share these
+assertions. In simulation, eel_fetch checks the grant it receives with
+``FePopValid``, ``FeVecPopReady``, ``FeVecReserved``, ``FeVecFresh``,
+``FiOneGrant``, ``FiHeadThread``, ``FiDebugThread`` and ``FiEntryLine``.
 
 Reservation bound
 -----------------
@@ -27,7 +81,8 @@ two threads, turns 2 and 3 belong to no thread.
 
 The reserved thread is eligible in a cycle when all of the following hold:
 
-* it is RUNNING with a valid decoded head packet,
+* it is RUNNING with a valid head, which is ``vec_ready_i`` in the cycles in
+  which the scheduler takes the vector buffer in place of the queue head,
 * no redirect and no park or exception decision names it,
 * no halt is pending and it is not single-stepping,
 * no packet of it with ``is_wait`` is in flight or waiting for its decision,
@@ -41,9 +96,10 @@ and hold the first own turn. Interrupt cycles are left to the interrupt
 latency check, because an entry micro-op may use any turn but a reserved one.
 
 The harness counts consecutive eligible cycles without an issue and asserts
-that the count stays below 4. An issue is a packet that enters R one cycle
-later, which includes the write micro-op of a memop. The harness also
-asserts that an eligible cycle in the thread's own turn issues.
+that the count stays below 4. An issue is a packet of the thread in the R-stage
+record one cycle later, which includes the write micro-op of a memop and
+excludes an entry micro-op. The harness also asserts that an eligible cycle in
+the thread's own turn issues.
 In simulation, ``eel_sched`` checks the same rules with ``ResvBound``,
 ``ResvEligibleIssues``, ``ResvNotForeignTurn`` and ``ResvTurnKept``.
 
@@ -60,14 +116,14 @@ conditional short writer never hides an older long one. A packet with a store
 or memop must also be at least 3 cycles behind every older packet of its
 thread.
 
-The harness keeps a shadow copy of each stage (thread, issue cycle and write
-masks) and removes entries by the rules of the stage control section: a
-redirect removes R and E1 except write micro-ops, and the registered park or
-exception decision removes R to W in the cycle it is seen. It also keeps the
-packet that left W in the last cycle, which the decision names. It asserts
-that ``pipe_o`` matches the shadow stages and that the scheduler's copy of the
-decided packet (valid, thread, wait) matches the harness. Packets inserted by the scheduler (write, entry and debug micro-ops)
-are checked like popped packets. In simulation, ``eel_sched`` keeps its own
+The shadow stages carry the thread, the issue cycle and the write masks, and
+lose entries by the rules of the stage control section: a redirect removes R
+and E1 except write micro-ops, and the registered park or exception decision
+removes R to W in the cycle it is seen. The harness also keeps the packet that
+left W in the last cycle, which the decision names. It asserts that ``pipe_o``
+matches the shadow stages and that the scheduler's copy of the decided packet
+(valid, thread, wait) matches the harness. Write, entry and debug micro-ops are
+checked like granted queue heads. In simulation, ``eel_sched`` keeps its own
 shadow of the stages after R and checks it with ``ShadowPipe``,
 ``ShortResultDistance``, ``LongResultDistance`` and ``StoreAfterOlder``.
 
@@ -130,9 +186,6 @@ Each assumption is a guarantee of another unit or of the decoder.
        and not removed, in the previous cycle, names its thread and has
        exactly one outcome.
    * - scheduler
-     - Pre-decoded head packets from fetch never carry ``mwr``, ``irq`` or
-       ``dbg``.
-   * - scheduler
      - ``is_wait`` of the registered decision is set only on a commit of a
        packet that holds a wait.
    * - register file, flow
@@ -154,7 +207,8 @@ Results
 -------
 
 All proofs use ``NUM_THREADS`` = 2. The register file uses ``NUM_GPRS`` = 8.
-Run times are for one proof on an otherwise idle machine.
+Run times are wall times of ``make formal JOBS=2``, which runs two proofs at a
+time, on a development machine shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -163,32 +217,62 @@ Run times are for one proof on an otherwise idle machine.
      - Engine
      - Kind
      - Run time
-     - Planted fault
+     - Result
    * - ``sched_resv``
      - smtbmc yices
      - k-induction, depth 12
-     - 10 s
-     - ``steal_ok`` ignores the reservation, so the reserved turn is stolen
-       in dynamic mode
+     - 13 s
+     - pass
    * - ``sched_scoreboard``
      - abc pdr
      - unbounded
-     - 80 s
-     - the E2 stage is left out of the hazard check
+     - 48 s
+     - pass
    * - ``regfile_commit``
      - smtbmc bitwuzla
      - k-induction, depth 8
-     - 180 s
-     - predicate writes ignore ``commit``
+     - 44 s
+     - pass
    * - ``flow_commit``
      - smtbmc yices
      - k-induction, depth 6
-     - 10 s
-     - a RETRY no longer blocks commit
+     - 3 s
+     - pass
 
-Every proof passes on the RTL, and every planted fault makes its proof fail.
 The register-file depth is 8 because the first W packet after reset is in
 step 5, so a shallower base case would never see a commit.
+
+Every planted fault below makes its proof fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - File
+     - Planted fault
+     - Failing assertion
+   * - ``sched_resv``
+     - ``eel_sched_issue.sv``
+     - ``steal_ok`` ignores the reservation, so the reserved turn is stolen
+       in dynamic mode
+     - a packet of another thread in R in the reserved turn
+   * - ``sched_resv``
+     - ``eel_sched.sv``
+     - the vector buffer's ready bit is used after a change of the reserved
+       thread
+     - a vector grant under a reservation changed since the last cycle
+   * - ``sched_scoreboard``
+     - ``eel_sched_issue.sv``
+     - the E2 stage is left out of the hazard check
+     - a distance-4 read at distance 3
+   * - ``regfile_commit``
+     - ``eel_regfile.sv``
+     - predicate writes ignore ``commit``
+     - a predicate differs from the reference
+   * - ``flow_commit``
+     - ``eel_flow_commit.sv``
+     - a RETRY no longer blocks commit
+     - a commit with RETRY on a port
 
 The scoreboard proof covers exactly the writes that packets declare in their
 masks. An interrupt entry micro-op declares none, although eel_flow writes

@@ -1,18 +1,19 @@
 module eel_sched_fv
   import eel_pkg::*;
 (
-  input logic                             clk_i,
-  input logic          [MaxThreads-1:0] head_valid_i,
-  input ppkt_t         [MaxThreads-1:0] head_pkt_i,
-  input redirect_t                        redirect_i,
-  input wdec_t                            wdec_i,
-  input logic          [MaxThreads-1:0] wake_i,
-  input run_ctl_t                         run_ctl_i,
-  input sched_cfg_t                       sched_cfg_i,
-  input irq_req_t      [MaxThreads-1:0] irq_req_i,
-  input logic          [MaxThreads-1:0] irq_ie_i,
-  input dbg_req_t                         dbg_i,
-  input logic                             vec_ready_i
+  input logic                          clk_i,
+  input logic         [MaxThreads-1:0] head_valid_i,
+  input pkt_summary_t [MaxThreads-1:0] head_sum_i,
+  input logic                          vec_ready_i,
+  input pkt_summary_t                  vec_sum_i,
+  input redirect_t                     redirect_i,
+  input wdec_t                         wdec_i,
+  input logic         [MaxThreads-1:0] wake_i,
+  input run_ctl_t                      run_ctl_i,
+  input sched_cfg_t                    sched_cfg_i,
+  input irq_req_t     [MaxThreads-1:0] irq_req_i,
+  input logic         [MaxThreads-1:0] irq_ie_i,
+  input dbg_req_t                      dbg_i
 );
 
   localparam int unsigned NumThreads = 2;
@@ -26,6 +27,7 @@ module eel_sched_fv
     tid_t                tid;
     cycle_t              cycle;
     logic                is_wait;
+    logic                first;
     logic                mwr;
     logic                irq;
     logic                dbg;
@@ -45,18 +47,15 @@ module eel_sched_fv
     rst_n <= 1'b1;
   end
 
-  logic                                   pop_valid;
-  tid_t                                   pop_tid;
-  ppkt_t                                  r_pkt;
-  pipe_t                                  pipe;
-  thread_state_e [MaxThreads-1:0]         state;
-  logic          [MaxThreads-1:0]         fetch_en;
-  kill_t                                  abandon;
-  logic                                   perf_issue;
-  tid_t                                   perf_issue_tid;
-  logic                                   perf_empty;
-  logic          [MaxThreads-1:0]         vec_sel;
-  vec_issue_t                             vec_issue;
+  grant_t                         grant;
+  pipe_t                          pipe;
+  thread_state_e [MaxThreads-1:0] state;
+  logic          [MaxThreads-1:0] fetch_en;
+  kill_t                          abandon;
+  logic                           perf_issue;
+  tid_t                           perf_issue_tid;
+  logic                           perf_empty;
+  vec_issue_t                     vec_issue;
 
   eel_sched #(
     .NUM_THREADS(NumThreads)
@@ -64,10 +63,10 @@ module eel_sched_fv
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .head_valid_i    (head_valid_i),
-    .head_pkt_i      (head_pkt_i),
-    .pop_valid_o     (pop_valid),
-    .pop_tid_o       (pop_tid),
-    .r_pkt_o         (r_pkt),
+    .head_sum_i      (head_sum_i),
+    .vec_ready_i     (vec_ready_i),
+    .vec_sum_i       (vec_sum_i),
+    .grant_o         (grant),
     .pipe_o          (pipe),
     .redirect_i      (redirect_i),
     .wdec_i          (wdec_i),
@@ -82,18 +81,10 @@ module eel_sched_fv
     .perf_empty_o    (perf_empty),
     .irq_req_i       (irq_req_i),
     .irq_ie_i        (irq_ie_i),
-    .vec_sel_o       (vec_sel),
     .vec_issue_o     (vec_issue),
-    .dbg_i           (dbg_i),
-    .vec_ready_i     (vec_ready_i)
+    .irq_park_o      (),
+    .dbg_i           (dbg_i)
   );
-
-  // only the scheduler makes write, entry and debug micro-ops
-  always_comb begin
-    for (int t = 0; t < MaxThreads; t++) begin
-      assume (!head_pkt_i[t].header.mwr && !head_pkt_i[t].header.irq && !head_pkt_i[t].header.dbg);
-    end
-  end
 
   // the registered decision names the packet that left W in the last cycle,
   // with exactly one outcome
@@ -142,25 +133,77 @@ module eel_sched_fv
     end
   end
 
-  // packet entering R, whether popped from fetch or inserted by the scheduler
+  // R-stage record, registered from the grant
+  typedef struct packed {
+    logic         valid;
+    tid_t         tid;
+    logic         mwr;
+    logic         irq;
+    logic         dbg;
+    pkt_summary_t summary;
+  } r_record_t;
+
+  logic      issue;
+  logic      granted;
+  r_record_t r_record_d;
+  r_record_t r_record_q;
+  shadow_t   shadow_e3;
+
+  assign issue   = |grant.head || grant.vec;
+  assign granted = issue || grant.write || grant.dbg || grant.irq;
+
+  always_comb begin
+    r_record_d       = '0;
+    r_record_d.valid = granted;
+    r_record_d.tid   = grant.tid;
+    r_record_d.mwr   = grant.write;
+    r_record_d.irq   = grant.irq;
+    r_record_d.dbg   = grant.dbg;
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (grant.head[t]) begin
+        r_record_d.summary = head_sum_i[t];
+      end
+    end
+    if (grant.vec) begin
+      r_record_d.summary = vec_sum_i;
+    end
+    if (grant.write) begin
+      r_record_d.summary.is_wait = shadow_e3.is_wait;
+    end
+    if (grant.dbg) begin
+      r_record_d.summary = dbg_summary(dbg_i.write, dbg_i.cr, dbg_i.num);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      r_record_q <= '0;
+    end else begin
+      r_record_q <= r_record_d;
+    end
+  end
+
+  // packet in R, from the record
   shadow_t entry;
 
   always_comb begin
     entry           = '0;
-    entry.valid     = u_dut.valid_q[StR];
-    entry.tid       = u_dut.tid_q[StR];
+    entry.valid     = r_record_q.valid;
+    entry.tid       = r_record_q.tid;
     entry.cycle     = cycle_q - 1'b1;
-    entry.is_wait   = r_pkt.summary.is_wait;
-    entry.mwr       = r_pkt.header.mwr;
-    entry.irq       = r_pkt.header.irq;
-    entry.dbg       = r_pkt.header.dbg;
-    entry.wr_short  = r_pkt.summary.wr_short;
-    entry.wr_long   = r_pkt.summary.wr_long;
-    entry.pwr_short = r_pkt.summary.pwr_short;
-    entry.pwr_long  = r_pkt.summary.pwr_long;
-    entry.usr_wr    = r_pkt.summary.usr_wr;
-    entry.hist_wr   = r_pkt.summary.hist_wr;
-    entry.cr_wr     = r_pkt.summary.cr_wr;
+    entry.is_wait   = r_record_q.summary.is_wait;
+    entry.first     = r_record_q.summary.has_memop && !r_record_q.mwr && !r_record_q.irq &&
+                      !r_record_q.dbg;
+    entry.mwr       = r_record_q.mwr;
+    entry.irq       = r_record_q.irq;
+    entry.dbg       = r_record_q.dbg;
+    entry.wr_short  = r_record_q.summary.wr_short;
+    entry.wr_long   = r_record_q.summary.wr_long;
+    entry.pwr_short = r_record_q.summary.pwr_short;
+    entry.pwr_long  = r_record_q.summary.pwr_long;
+    entry.usr_wr    = r_record_q.summary.usr_wr;
+    entry.hist_wr   = r_record_q.summary.hist_wr;
+    entry.cr_wr     = r_record_q.summary.cr_wr;
   end
 
   // shadow pipeline
@@ -172,6 +215,8 @@ module eel_sched_fv
   shadow_t [NumStages-1:0] shadow_d;
   logic    [NumStages-1:0] shadow_live;
   shadow_t                 decided_q;
+
+  assign shadow_e3 = shadow_q[StE3];
 
   always_comb begin
     shadow      = shadow_q;
@@ -225,6 +270,7 @@ module eel_sched_fv
         assert (!shadow[s].valid || u_dut.tid_q[s] == shadow[s].tid);
         assert (!shadow[s].valid || u_dut.wait_q[s] == shadow[s].is_wait);
         assert (!shadow[s].valid || u_dut.mwr_q[s] == shadow[s].mwr);
+        assert (!shadow[s].valid || u_dut.first_q[s] == shadow[s].first);
         assert (!shadow[s].valid || state[shadow[s].tid] == TS_RUNNING || shadow[s].dbg ||
                 shadow[s].irq);
       end
@@ -238,8 +284,40 @@ module eel_sched_fv
       assert (!shadow[StE2].valid || u_dut.u_issue.far_e2_q.usr_wr == shadow[StE2].usr_wr);
       assert (!shadow[StE2].valid || u_dut.u_issue.far_e2_q.hist_wr == shadow[StE2].hist_wr);
       assert (!shadow[StE2].valid || u_dut.u_issue.far_e2_q.cr_wr == shadow[StE2].cr_wr);
-      assert (!pop_valid || int'(pop_tid) < NumThreads);
-      assert (!pop_valid || state[pop_tid] == TS_RUNNING);
+      assert (!shadow[StR].valid || u_dut.r_sum_q == r_record_q.summary);
+      assert (!issue || int'(grant.tid) < NumThreads);
+      assert (!issue || state[grant.tid] == TS_RUNNING);
+      assert (sched_cfg_i.dynamic || !issue || grant.tid == turn);
+    end
+  end
+
+  // grant encoding
+  // The ready bit of eel_fetch is registered from the reservation of the last
+  // cycle, so a vector grant also needs that reservation unchanged.
+  logic       [MaxThreads+3:0] grant_kinds;
+  sched_cfg_t                  cfg_last_q;
+
+  assign grant_kinds = {grant.head, grant.vec, grant.write, grant.dbg, grant.irq};
+
+  always_ff @(posedge clk_i) begin
+    cfg_last_q <= sched_cfg_i;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert ((grant_kinds & (grant_kinds - 1'b1)) == '0);
+      for (int t = 0; t < MaxThreads; t++) begin
+        assert (!grant.head[t] || (head_valid_i[t] && grant.tid == tid_t'(t)));
+      end
+      assert (!grant.vec || (vec_ready_i && sched_cfg_i.resv_en &&
+                             grant.tid == sched_cfg_i.resv_tid && cfg_last_q.resv_en &&
+                             cfg_last_q.resv_tid == sched_cfg_i.resv_tid));
+      assert (grant.write == (shadow_live[StE3] && shadow[StE3].first));
+      assert (!grant.write || grant.tid == shadow[StE3].tid);
+      assert (!grant.dbg || (dbg_i.valid && grant.tid == dbg_i.tid &&
+                             state[dbg_i.tid] == TS_HALTED));
+      assert (!grant.irq || (irq_req_i[grant.tid].valid && irq_ie_i[grant.tid] &&
+                             int'(grant.tid) < NumThreads));
     end
   end
 
@@ -254,13 +332,13 @@ module eel_sched_fv
     for (int s = StE1; s < NumStages; s++) begin
       older[s]    = entry.valid && shadow[s].valid && shadow[s].tid == entry.tid;
       distance[s] = entry.cycle - shadow[s].cycle;
-      near_hit[s] = |(r_pkt.summary.rd_mask & shadow[s].wr_short) ||
-                    |(r_pkt.summary.prd_mask & shadow[s].pwr_short);
-      far_hit[s]  = |(r_pkt.summary.rd_mask & shadow[s].wr_long) ||
-                    |(r_pkt.summary.prd_mask & shadow[s].pwr_long) ||
-                    (r_pkt.summary.usr_rd && shadow[s].usr_wr) ||
-                    (r_pkt.summary.hist_rd && shadow[s].hist_wr) ||
-                    (r_pkt.summary.cr_rd && shadow[s].cr_wr);
+      near_hit[s] = |(r_record_q.summary.rd_mask & shadow[s].wr_short) ||
+                    |(r_record_q.summary.prd_mask & shadow[s].pwr_short);
+      far_hit[s]  = |(r_record_q.summary.rd_mask & shadow[s].wr_long) ||
+                    |(r_record_q.summary.prd_mask & shadow[s].pwr_long) ||
+                    (r_record_q.summary.usr_rd && shadow[s].usr_wr) ||
+                    (r_record_q.summary.hist_rd && shadow[s].hist_wr) ||
+                    (r_record_q.summary.cr_rd && shadow[s].cr_wr);
     end
     older[StR]    = 1'b0;
     distance[StR] = '0;
@@ -274,8 +352,8 @@ module eel_sched_fv
         assert (!(older[s] && near_hit[s]) || distance[s] >= cycle_t'(2));
         assert (!(older[s] && far_hit[s]) || distance[s] >= cycle_t'(4));
         // a store leaves in E2 only after every older packet has passed W
-        assert (!(older[s] && (r_pkt.summary.has_store || r_pkt.summary.has_memop) &&
-                  !r_pkt.header.mwr) || distance[s] >= cycle_t'(3));
+        assert (!(older[s] && (r_record_q.summary.has_store || r_record_q.summary.has_memop) &&
+                  !r_record_q.mwr) || distance[s] >= cycle_t'(3));
       end
     end
   end
@@ -348,6 +426,7 @@ module eel_sched_fv
   // is not counted as an issue, and cycles with an interrupt pending or in
   // flight are left to the latency check.
   tid_t resv;
+  logic head_present;
   logic eligible;
   logic eligible_q;
   logic resv_en_q;
@@ -360,8 +439,10 @@ module eel_sched_fv
 
   always_comb begin
     resv     = sched_cfg_i.resv_tid;
+    // the scheduler takes the vector buffer in place of the queue head
+    head_present = u_dut.vec_sel[resv] ? vec_ready_i : head_valid_i[resv];
     eligible = sched_cfg_i.resv_en && int'(resv) < NumThreads && cfg_age == 2'd3 &&
-               state[resv] == TS_RUNNING && head_valid_i[resv] &&
+               state[resv] == TS_RUNNING && head_present &&
                !redirect_hit[resv] && !wdec_hit[resv] &&
                !halt_pending_q[resv] && !run_ctl_i.halt[resv] &&
                !stepping_q[resv] && !wait_in_flight[resv] &&
@@ -404,7 +485,6 @@ module eel_sched_fv
       assert (!(eligible_q && turn_q == resv_q) || entered_pkt);
       assert (!(resv_en_q && entered_pkt) || turn_q == resv_q);
       assert (!(resv_en_q && turn_q == resv_q && entry.valid) || entry.tid == resv_q);
-      assert (sched_cfg_i.dynamic || !pop_valid || pop_tid == turn);
     end
   end
 `endif

@@ -19,6 +19,7 @@ proofs=(
 # proof name, file, original text, planted text
 faults=(
   "sched_resv|rtl/eel_sched_issue.sv|!(sched_cfg_i.resv_en \&\& sched_cfg_i.resv_tid == turn_q);|1'b1;"
+  "sched_resv|rtl/eel_sched.sv|sched_cfg_i.resv_tid == resv_tid_q;|1'b1;"
   "sched_scoreboard|rtl/eel_sched_issue.sv|if (in_e2_i\[t\]) begin|if (1'b0) begin"
   "regfile_commit|rtl/eel_regfile.sv|if (commit \&\& w_own \&\& w_pred_en\[k\]) begin|if (w_own \&\& w_pred_en[k]) begin"
   "flow_commit|rtl/eel_flow_commit.sv|\&\& !data_err \&\& !data_retry;|\&\& !data_err;"
@@ -65,9 +66,11 @@ if [ "${1:-}" != "--faults" ]; then
 fi
 
 # planted faults must make their proof fail
+count=0
 for entry in "${faults[@]}"; do
   IFS='|' read -r name file orig planted <<<"$entry"
-  tree="$out/faults/$name"
+  count=$((count + 1))
+  tree="$out/faults/$count-$name"
   rm -rf "$tree"
   mkdir -p "$tree"
   cp -r "$root/rtl" "$root/formal" "$tree/"
@@ -82,9 +85,9 @@ for entry in "${faults[@]}"; do
     [ "$pname" = "$name" ] || continue
     read -r status secs < <(prove "$tree" "$tree/run" "$sby" "$task")
     if [ "$status" = FAIL ]; then
-      printf '%-18s %-8s %4ss\n' "$name" "CAUGHT" "$secs"
+      printf '%-18s %-8s %4ss  %s\n' "$name" "CAUGHT" "$secs" "${file##*/}"
     else
-      printf '%-18s %-8s %4ss (%s)\n' "$name" "MISSED" "$secs" "$status"
+      printf '%-18s %-8s %4ss  %s (%s)\n' "$name" "MISSED" "$secs" "${file##*/}" "$status"
       failed=1
     fi
   done
