@@ -12,9 +12,8 @@ JOBS = os.environ.get("SCHED_MUTANT_JOBS", "2")
 
 MUTANTS = {
     "no_e2_hazard": ("eel_sched_issue.sv", "      if (in_e2_i[t]) begin\n", "      if (1'b0) begin\n"),
-    "short_as_long": ("eel_sched_issue.sv",
-                      "reg_busy |= r_pkt_i.summary.wr_short | r_pkt_i.summary.wr_long;",
-                      "reg_busy |= r_pkt_i.summary.wr_long;"),
+    "short_as_long": ("eel_sched_issue.sv", "reg_busy |= r_sum_i.wr_short | r_sum_i.wr_long;",
+                      "reg_busy |= r_sum_i.wr_long;"),
     "store_rule_r_only": ("eel_sched_issue.sv", "&& (in_r_i[t] || in_e1_i[t])) begin", "&& (in_r_i[t])) begin"),
     "resv_steal": ("eel_sched_issue.sv", "      steal_cand[sched_cfg_i.resv_tid] = 1'b0;", ""),
     "give_resv_turn": ("eel_sched_issue.sv", "!(sched_cfg_i.resv_en && sched_cfg_i.resv_tid == turn_q);",
@@ -27,13 +26,17 @@ MUTANTS = {
     "no_w_kill": ("eel_sched.sv", "      live[s] = valid_q[s] && !wdec_kill[tid_q[s]];",
                   "      live[s] = valid_q[s] && (s == StW || !wdec_kill[tid_q[s]]);"),
     "issue_on_kill": ("eel_sched.sv", "                wdec_kill[t] ||", "                1'b0 ||"),
-    "decided_not_in_flight": ("eel_sched.sv", "      in_flight[t] = decided;", "      in_flight[t] = 1'b0;"),
-    "decided_wait_lost": ("eel_sched.sv", "      wait_hold[t] = decided && dec_wait_q;", "      wait_hold[t] = 1'b0;"),
+    "decided_not_in_flight": ("eel_sched.sv", "      in_flight[t] = decided[t];", "      in_flight[t] = 1'b0;"),
+    "decided_wait_lost": ("eel_sched.sv", "      wait_hold[t] = decided[t] && dec_wait_q;",
+                          "      wait_hold[t] = 1'b0;"),
     "no_decided_woken": ("eel_sched.sv", "(dec_valid_q && dec_tid_q == tid_t'(t) && wake_dec_q);", "1'b0;"),
     "no_memop_hold": ("eel_sched_issue.sv", "memop_hold[t] = memop_head[t] &&", "memop_hold[t] = 1'b0 &&"),
     "memop_steal": ("eel_sched_issue.sv", "steal_cand = ready & ~memop_head;", "steal_cand = ready;"),
     "hold_own_replay": ("eel_sched_issue.sv", "((!replay_i[t] && |others) || after_write_q[t])",
                         "(|others || after_write_q[t])"),
+    "write_wait_lost": ("eel_sched.sv", "      r_sum_d.is_wait = wait_q[StE3];", "      r_sum_d.is_wait = 1'b0;"),
+    "r_sum_of_turn": ("eel_sched.sv", "      r_sum_d = head_sum[sel_tid];", "      r_sum_d = head_sum[turn];"),
+    "grant_tid_of_issue": ("eel_sched.sv", "    grant_o.tid   = tid_d[StR];", "    grant_o.tid   = sel_tid;"),
 }
 
 

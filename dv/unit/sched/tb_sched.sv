@@ -13,17 +13,17 @@ module tb_sched
     logic wake;
     bit   first;
     bit   mwr;
-    ppkt_t pkt;
+    pkt_summary_t summary;
   } flight_t;
 
   logic                           clk;
   logic                           rst_n;
 
   logic          [MaxThreads-1:0] head_valid;
-  ppkt_t         [MaxThreads-1:0] head_pkt;
-  logic                           pop_valid;
-  tid_t                           pop_tid;
-  ppkt_t                          r_pkt;
+  pkt_summary_t  [MaxThreads-1:0] head_sum;
+  logic                           vec_ready;
+  pkt_summary_t                   vec_sum;
+  grant_t                         grant;
   pipe_t                          pipe;
   redirect_t                      redirect;
   wdec_t                          wdec;
@@ -39,11 +39,9 @@ module tb_sched
 
   irq_req_t      [MaxThreads-1:0] irq_req;
   logic          [MaxThreads-1:0] irq_ie;
-  logic          [MaxThreads-1:0] vec_sel;
   vec_issue_t                     vec_issue;
   irq_req_t      [MaxThreads-1:0] irq_park;
   dbg_req_t                       dbg;
-  logic                           vec_ready;
 
   eel_sched #(
     .NUM_THREADS(NUM_THREADS)
@@ -51,10 +49,10 @@ module tb_sched
     .clk_i           (clk),
     .rst_ni          (rst_n),
     .head_valid_i    (head_valid),
-    .head_pkt_i      (head_pkt),
-    .pop_valid_o     (pop_valid),
-    .pop_tid_o       (pop_tid),
-    .r_pkt_o         (r_pkt),
+    .head_sum_i      (head_sum),
+    .vec_ready_i     (vec_ready),
+    .vec_sum_i       (vec_sum),
+    .grant_o         (grant),
     .pipe_o          (pipe),
     .redirect_i      (redirect),
     .wdec_i          (wdec),
@@ -69,11 +67,9 @@ module tb_sched
     .perf_empty_o    (perf_empty),
     .irq_req_i       (irq_req),
     .irq_ie_i        (irq_ie),
-    .vec_sel_o       (vec_sel),
     .vec_issue_o     (vec_issue),
     .irq_park_o      (irq_park),
-    .dbg_i           (dbg),
-    .vec_ready_i     (vec_ready)
+    .dbg_i           (dbg)
   );
 
   initial clk = 1'b0;
@@ -144,68 +140,37 @@ module tb_sched
     return mask;
   endfunction
 
-  // a memop word has group 01 and form 11 in bits 27:24
-  function automatic bit memop_word(pslot_t pslot);
-    return pslot.valid && !pslot.sub && pslot.word[27:24] == 4'b0111;
+  function automatic pkt_summary_t random_summary();
+    pkt_summary_t summary;
+    summary           = '0;
+    summary.rd_mask   = random_regs($urandom_range(3));
+    summary.wr_short  = random_regs($urandom_range(2));
+    summary.wr_long   = chance(40) != 0 ? random_regs($urandom_range(1, 2)) : '0;
+    summary.prd_mask  = chance(30) != 0 ? 4'($urandom()) : '0;
+    summary.pwr_short = chance(30) != 0 ? 4'($urandom()) : '0;
+    summary.pwr_long  = chance(15) != 0 ? 4'($urandom()) : '0;
+    summary.usr_rd    = chance(10) != 0;
+    summary.usr_wr    = chance(10) != 0;
+    summary.hist_rd   = chance(5) != 0;
+    summary.hist_wr   = chance(5) != 0;
+    summary.cr_rd     = chance(5) != 0;
+    summary.cr_wr     = chance(5) != 0;
+    summary.has_mem   = chance(40) != 0;
+    summary.has_store = summary.has_mem && chance(40) != 0;
+    summary.has_memop = summary.has_mem && !summary.has_store && chance(memop_pct) != 0;
+    summary.has_flow  = chance(20) != 0;
+    summary.flow_slot = 2'($urandom());
+    summary.is_wait   = chance(2) != 0;
+    summary.is_trap   = chance(2) != 0;
+    return summary;
   endfunction
 
-  function automatic pslot_t random_slot();
-    pslot_t pslot;
-    pslot       = '0;
-    pslot.valid = chance(80) != 0;
-    pslot.sub   = chance(10) != 0;
-    pslot.word  = $urandom();
-    pslot.a     = '{en: 1'($urandom()), pair: 1'($urandom()), id: reg_id_t'($urandom_range(35))};
-    pslot.b     = '{en: 1'($urandom()), pair: 1'($urandom()), id: reg_id_t'($urandom_range(35))};
-    pslot.c     = '{en: 1'($urandom()), pair: 1'($urandom()), id: reg_id_t'($urandom_range(35))};
-    if (memop_word(pslot)) pslot.word[24] = 1'b0;
-    return pslot;
-  endfunction
-
-  function automatic ppkt_t random_pkt();
-    ppkt_t pkt;
-    pkt            = '0;
-    pkt.header.pc         = $urandom();
-    pkt.header.seq_pc     = $urandom();
-    pkt.header.next_pc    = $urandom();
-    for (int slot = 0; slot < NumSlots; slot++) pkt.slot[slot] = random_slot();
-    pkt.summary.rd_mask    = random_regs($urandom_range(3));
-    pkt.summary.wr_short   = random_regs($urandom_range(2));
-    pkt.summary.wr_long    = chance(40) != 0 ? random_regs($urandom_range(1, 2)) : '0;
-    pkt.summary.prd_mask   = chance(30) != 0 ? 4'($urandom()) : '0;
-    pkt.summary.pwr_short  = chance(30) != 0 ? 4'($urandom()) : '0;
-    pkt.summary.pwr_long   = chance(15) != 0 ? 4'($urandom()) : '0;
-    pkt.summary.usr_rd     = chance(10) != 0;
-    pkt.summary.usr_wr     = chance(10) != 0;
-    pkt.summary.hist_rd    = chance(5) != 0;
-    pkt.summary.hist_wr    = chance(5) != 0;
-    pkt.summary.cr_rd      = chance(5) != 0;
-    pkt.summary.cr_wr      = chance(5) != 0;
-    pkt.summary.has_mem    = chance(40) != 0;
-    pkt.summary.has_store  = pkt.summary.has_mem && chance(40) != 0;
-    pkt.summary.has_memop  = pkt.summary.has_mem && !pkt.summary.has_store &&
-                             chance(memop_pct) != 0;
-    pkt.summary.is_wait    = chance(2) != 0;
-    if (pkt.summary.has_memop) begin
-      int slot;
-      slot                        = SlotD0 + $urandom_range(1);
-      pkt.slot[slot].valid        = 1'b1;
-      pkt.slot[slot].sub          = 1'b0;
-      pkt.slot[slot].word[27:24]  = 4'b0111;
-    end
-    return pkt;
-  endfunction
-
-  // write micro-op of a memop packet: only its memop slot, no scoreboard masks
-  function automatic ppkt_t write_of(ppkt_t first);
-    ppkt_t pkt;
-    pkt         = '0;
-    pkt.header.mwr     = 1'b1;
-    pkt.summary.is_wait = first.summary.is_wait;
-    for (int slot = SlotD0; slot <= SlotD1; slot++) begin
-      if (memop_word(first.slot[slot])) pkt.slot[slot] = first.slot[slot];
-    end
-    return pkt;
+  // write micro-op of a memop packet: no scoreboard masks
+  function automatic pkt_summary_t write_of(pkt_summary_t first);
+    pkt_summary_t summary;
+    summary         = '0;
+    summary.is_wait = first.is_wait;
+    return summary;
   endfunction
 
   function automatic int age(flight_t entry);
@@ -218,25 +183,25 @@ module tb_sched
   endfunction
 
   // distance rule of the reference: result of distance d usable d cycles on
-  function automatic bit blocked(tid_t t, ppkt_t head);
+  function automatic bit blocked(tid_t t, pkt_summary_t head);
     foreach (flight[i]) begin
-      int   d;
-      ppkt_t older;
+      int           d;
+      pkt_summary_t older;
       if (flight[i].tid != t || !present(flight[i])) continue;
       d     = age(flight[i]);
-      older = flight[i].pkt;
-      if (d < 2 && ((head.summary.rd_mask & older.summary.wr_short) != 0 ||
-                    (head.summary.prd_mask & older.summary.pwr_short) != 0)) begin
+      older = flight[i].summary;
+      if (d < 2 && ((head.rd_mask & older.wr_short) != 0 ||
+                    (head.prd_mask & older.pwr_short) != 0)) begin
         return 1;
       end
       if (d < 4) begin
-        if ((head.summary.rd_mask & older.summary.wr_long) != 0 ||
-            (head.summary.prd_mask & older.summary.pwr_long) != 0) return 1;
-        if (head.summary.usr_rd && older.summary.usr_wr) return 1;
-        if (head.summary.hist_rd && older.summary.hist_wr) return 1;
-        if (head.summary.cr_rd && older.summary.cr_wr) return 1;
+        if ((head.rd_mask & older.wr_long) != 0 ||
+            (head.prd_mask & older.pwr_long) != 0) return 1;
+        if (head.usr_rd && older.usr_wr) return 1;
+        if (head.hist_rd && older.hist_wr) return 1;
+        if (head.cr_rd && older.cr_wr) return 1;
       end
-      if (d < 3 && (head.summary.has_store || head.summary.has_memop)) return 1;
+      if (d < 3 && (head.has_store || head.has_memop)) return 1;
     end
     return 0;
   endfunction
@@ -250,7 +215,7 @@ module tb_sched
 
   function automatic bit wait_pending(tid_t t);
     foreach (flight[i]) begin
-      if (flight[i].tid == t && present(flight[i]) && flight[i].pkt.summary.is_wait) return 1;
+      if (flight[i].tid == t && present(flight[i]) && flight[i].summary.is_wait) return 1;
     end
     return 0;
   endfunction
@@ -286,7 +251,7 @@ module tb_sched
       head_gone[t] = 0;
       if (!head_valid[t] && chance(head_pct) != 0) begin
         head_valid[t] = 1'b1;
-        head_pkt[t]   = random_pkt();
+        head_sum[t]   = random_summary();
       end
     end
 
@@ -298,10 +263,10 @@ module tb_sched
       roll       = $urandom_range(99);
       wdec.valid = 1'b1;
       wdec.tid   = flight[w].tid;
-      wdec.pc    = flight[w].pkt.header.pc;
+      wdec.pc    = $urandom();
       if (flight[w].mwr) begin
         wdec.commit  = 1'b1;
-        wdec.is_wait = flight[w].pkt.summary.is_wait;
+        wdec.is_wait = flight[w].summary.is_wait;
       end else if (roll < park_pct) begin
         wdec.park = 1'b1;
       end else if (roll < park_pct + exc_pct) begin
@@ -309,7 +274,7 @@ module tb_sched
         wdec.cause = CauseTrap;
       end else begin
         wdec.commit  = 1'b1;
-        wdec.is_wait = flight[w].pkt.summary.is_wait;
+        wdec.is_wait = flight[w].summary.is_wait;
       end
     end
 
@@ -338,10 +303,13 @@ module tb_sched
     end
 
     // interrupts and debug accesses are left to the interrupt testbench
+    // The vector buffer is offered at random, and with no interrupt taken it
+    // must never be granted.
     irq_req   = '0;
     irq_ie    = '0;
     dbg       = '0;
-    vec_ready = 1'b0;
+    vec_ready = sched_cfg.resv_en && chance(50) != 0;
+    vec_sum   = random_summary();
 
     run_ctl = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -434,8 +402,8 @@ module tb_sched
              ));
       end
     end
-    if (in_stage(StR) >= 0 && r_pkt !== flight[in_stage(StR)].pkt)
-      fail("r_pkt differs from the issued head");
+    if (in_stage(StR) >= 0 && u_dut.r_sum_q !== flight[in_stage(StR)].summary)
+      fail("R-stage summary differs from the granted packet");
 
     // readiness
     for (int t = 0; t < MaxThreads; t++) begin
@@ -452,7 +420,7 @@ module tb_sched
           hold = 1;
         end
       end
-      if (head_valid[t] && head_pkt[t].summary.has_memop &&
+      if (head_valid[t] && head_sum[t].has_memop &&
           !(sched_cfg.resv_en && sched_cfg.resv_tid == tid_t'(t))) begin
         bit other_woken;
         bit other_replay;
@@ -471,7 +439,7 @@ module tb_sched
           hold = 1;
         end
       end
-      ready_early[t] = !hold && !blocked(tid_t'(t), head_pkt[t]);
+      ready_early[t] = !hold && !blocked(tid_t'(t), head_sum[t]);
       if (!hold && !ready_early[t]) hazard_stalls++;
       ready[t] = ready_early[t];
     end
@@ -489,7 +457,7 @@ module tb_sched
       for (int i = 1; i <= MaxThreads; i++) begin
         tid_t c;
         c = last_steal + tid_t'(i);
-        if (ready_early[c] && !head_pkt[c].summary.has_memop &&
+        if (ready_early[c] && !head_sum[c].has_memop &&
             !(sched_cfg.resv_en && sched_cfg.resv_tid == c)) begin
           sel     = 1;
           sel_tid = c;
@@ -499,11 +467,23 @@ module tb_sched
     end
     do_issue = sel && !kill_w[sel_tid];
 
-    if (pop_valid !== do_issue || (do_issue && pop_tid !== sel_tid)) begin
-      fail(
-        $sformatf(
-        "issue expected %0b/%0d got %0b/%0d (turn %0d)", do_issue, sel_tid, pop_valid, pop_tid, turn
-        ));
+    begin
+      logic [MaxThreads-1:0] head_grant;
+      head_grant = '0;
+      if (do_issue) head_grant[sel_tid] = 1'b1;
+      if (grant.head !== head_grant || (do_issue && grant.tid !== sel_tid)) begin
+        fail($sformatf(
+             "issue expected %b/%0d got %b/%0d (turn %0d)", head_grant, sel_tid, grant.head,
+             grant.tid, turn));
+      end
+    end
+    if (grant.write !== write_issue || (write_issue && grant.tid !== flight[e3].tid)) begin
+      fail($sformatf(
+           "write grant expected %0b/%0d got %0b/%0d", write_issue, write_issue ? flight[e3].tid : 0,
+           grant.write, grant.tid));
+    end
+    if (grant.vec !== 1'b0 || grant.dbg !== 1'b0 || grant.irq !== 1'b0) begin
+      fail("vector or micro-op grant without an interrupt or debug request");
     end
     if (perf_issue !== do_issue || perf_empty !== !(do_issue || write_issue) ||
         (do_issue && perf_issue_tid !== sel_tid)) begin
@@ -631,9 +611,9 @@ module tb_sched
       entry.issued  = cycle;
       entry.removed = -1;
       entry.wake    = 0;
-      entry.first   = head_pkt[sel_tid].summary.has_memop;
+      entry.first   = head_sum[sel_tid].has_memop;
       entry.mwr     = 0;
-      entry.pkt     = head_pkt[sel_tid];
+      entry.summary = head_sum[sel_tid];
       flight.push_back(entry);
       issued[sel_tid]++;
       if (!own) steals++;
@@ -648,7 +628,7 @@ module tb_sched
       entry.wake    = 0;
       entry.first   = 0;
       entry.mwr     = 1;
-      entry.pkt     = write_of(flight[e3].pkt);
+      entry.summary = write_of(flight[e3].summary);
       flight.push_back(entry);
       write_issues++;
     end
@@ -729,7 +709,8 @@ module tb_sched
 
     rst_n      = 1'b0;
     head_valid = '0;
-    head_pkt   = '0;
+    head_sum   = '0;
+    vec_sum    = '0;
     redirect   = '0;
     wdec       = '0;
     wake       = '0;
