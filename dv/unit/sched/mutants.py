@@ -37,6 +37,11 @@ MUTANTS = {
     "write_wait_lost": ("eel_sched.sv", "      r_sum_d.is_wait = wait_q[StE3];", "      r_sum_d.is_wait = 1'b0;"),
     "r_sum_of_turn": ("eel_sched.sv", "      r_sum_d = head_sum[sel_tid];", "      r_sum_d = head_sum[turn];"),
     "grant_tid_of_issue": ("eel_sched.sv", "    grant_o.tid   = tid_d[StR];", "    grant_o.tid   = sel_tid;"),
+    "debug_grant_lost": ("eel_sched.sv", "    grant_o.dbg   = op_slot && dbg_slot;", "    grant_o.dbg   = 1'b0;"),
+    "debug_cr_as_gpr": ("eel_sched.sv", "r_sum_d = dbg_summary(dbg_i.write, dbg_i.cr, dbg_i.num);",
+                        "r_sum_d = dbg_summary(dbg_i.write, 1'b0, dbg_i.num);"),
+    "debug_resent": ("eel_sched_irq.sv", "dbg_slot = dbg_i.valid && !dbg_sent_q && dbg_i.tid == turn_i &&",
+                     "dbg_slot = dbg_i.valid && dbg_i.tid == turn_i &&"),
 }
 
 

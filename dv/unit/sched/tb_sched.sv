@@ -13,6 +13,7 @@ module tb_sched
     logic wake;
     bit   first;
     bit   mwr;
+    bit   dbg;
     pkt_summary_t summary;
   } flight_t;
 
@@ -85,6 +86,7 @@ module tb_sched
   int unsigned   halt_pct;
   int unsigned   cfg_pct;
   int unsigned   memop_pct;
+  int unsigned   dbg_pct;
 
   // reference model state
   int            cycle;
@@ -100,6 +102,8 @@ module tb_sched
   bit            redirect_due  [MaxThreads];
   bit            head_gone     [MaxThreads];
   sched_cfg_t    prev_cfg;
+  bit            dbg_sent;
+  bit            dbg_done;
 
   // results
   int            errors;
@@ -118,6 +122,7 @@ module tb_sched
   int            write_redirected;
   int            lock_read_gated;
   int            decision_cycle_issues;
+  int            dbg_ops;
   int            resv_eligible;
   int            resv_wait;
   int            resv_worst;
@@ -170,6 +175,39 @@ module tb_sched
     pkt_summary_t summary;
     summary         = '0;
     summary.is_wait = first.is_wait;
+    return summary;
+  endfunction
+
+  // debug micro-op summary
+  // A general register write is a short write outside the flow unit. Every
+  // other access goes through the flow unit, and only M0, M1, CS0 and CS1 of
+  // the control registers have register ids.
+  function automatic pkt_summary_t debug_summary(dbg_req_t req);
+    pkt_summary_t summary;
+    reg_id_t      id;
+    bit           has_id;
+    summary = '0;
+    id      = reg_id_t'(req.num);
+    has_id  = !req.cr;
+    if (req.cr) begin
+      case (req.num)
+        CR_M0:   id = IdM0;
+        CR_M1:   id = IdM1;
+        CR_CS0:  id = IdCs0;
+        CR_CS1:  id = IdCs1;
+        default: ;
+      endcase
+      has_id = id != reg_id_t'(req.num);
+    end
+    if (req.write) begin
+      summary.wr_short[id] = has_id;
+      summary.cr_wr        = req.cr;
+    end else begin
+      summary.rd_mask[id] = has_id;
+      summary.cr_rd       = 1'b1;
+    end
+    summary.has_flow  = req.cr || !req.write;
+    summary.flow_slot = 2'(SlotX0);
     return summary;
   endfunction
 
@@ -246,6 +284,25 @@ module tb_sched
   task automatic drive();
     int w;
 
+    // debug access to a halted thread
+    // The request is held until its micro-op is decided, and the thread is
+    // neither started nor redirected in the meantime.
+    if (dbg_done) begin
+      dbg      = '0;
+      dbg_done = 0;
+    end else if (!dbg.valid && chance(dbg_pct) != 0) begin
+      tid_t t;
+      t = tid_t'($urandom_range(NUM_THREADS - 1));
+      if (model_state[t] == TS_HALTED) begin
+        dbg.valid = 1'b1;
+        dbg.tid   = t;
+        dbg.write = 1'($urandom());
+        dbg.cr    = 1'($urandom());
+        dbg.num   = 5'($urandom());
+        dbg.data  = $urandom();
+      end
+    end
+
     for (int t = 0; t < MaxThreads; t++) begin
       if (head_gone[t]) head_valid[t] = 1'b0;
       head_gone[t] = 0;
@@ -264,9 +321,10 @@ module tb_sched
       wdec.valid = 1'b1;
       wdec.tid   = flight[w].tid;
       wdec.pc    = $urandom();
-      if (flight[w].mwr) begin
+      if (flight[w].mwr || flight[w].dbg) begin
         wdec.commit  = 1'b1;
         wdec.is_wait = flight[w].summary.is_wait;
+        if (flight[w].dbg) dbg_done = 1;
       end else if (roll < park_pct) begin
         wdec.park = 1'b1;
       end else if (roll < park_pct + exc_pct) begin
@@ -295,6 +353,7 @@ module tb_sched
     if (!redirect.valid && chance(redirect_pct) != 0) begin
       redirect.valid = 1'b1;
       redirect.tid   = tid_t'($urandom_range(NUM_THREADS - 1));
+      if (dbg.valid && redirect.tid == dbg.tid) redirect.valid = 1'b0;
     end
     redirect.pc = $urandom();
 
@@ -302,12 +361,11 @@ module tb_sched
       wake[t] = chance(wake_pct) != 0;
     end
 
-    // interrupts and debug accesses are left to the interrupt testbench
+    // interrupts are left to the interrupt testbench
     // The vector buffer is offered at random, and with no interrupt taken it
     // must never be granted.
     irq_req   = '0;
     irq_ie    = '0;
-    dbg       = '0;
     vec_ready = sched_cfg.resv_en && chance(50) != 0;
     vec_sum   = random_summary();
 
@@ -315,7 +373,7 @@ module tb_sched
     for (int t = 0; t < NUM_THREADS; t++) begin
       case (model_state[t])
         TS_HALTED: begin
-          if (chance(20) != 0) begin
+          if (!(dbg.valid && dbg.tid == tid_t'(t)) && chance(20) != 0) begin
             if (chance(30) != 0) run_ctl.step[t] = 1'b1;
             else run_ctl.start[t] = 1'b1;
           end
@@ -352,6 +410,7 @@ module tb_sched
     int            dec;
     bit            write_slot;
     bit            write_issue;
+    bit            op_slot;
 
     for (int t = 0; t < MaxThreads; t++) begin
       kill_w[t] = wdec.valid && (wdec.park || wdec.exc) && wdec.tid == tid_t'(t);
@@ -375,6 +434,8 @@ module tb_sched
     dec         = decided();
     write_slot  = e3 >= 0 && flight[e3].first && !kill_w[flight[e3].tid];
     write_issue = write_slot;
+    op_slot     = !write_slot && dbg.valid && !dbg_sent && dbg.tid == turn &&
+                  int'(turn) < NUM_THREADS && model_state[turn] == TS_HALTED;
 
     // wake record, from the cycle the requests leave in E2
     foreach (flight[i]) begin
@@ -450,6 +511,8 @@ module tb_sched
     sel_tid = turn;
     if (write_slot) begin
       if (flight[e3].tid != turn) fail("write micro-op outside its thread's turn");
+    end else if (op_slot) begin
+      // the debug micro-op takes the turn
     end else if (ready_early[turn]) begin
       sel = 1;
       own = 1;
@@ -482,8 +545,12 @@ module tb_sched
            "write grant expected %0b/%0d got %0b/%0d", write_issue, write_issue ? flight[e3].tid : 0,
            grant.write, grant.tid));
     end
-    if (grant.vec !== 1'b0 || grant.dbg !== 1'b0 || grant.irq !== 1'b0) begin
-      fail("vector or micro-op grant without an interrupt or debug request");
+    if (grant.dbg !== op_slot || (op_slot && grant.tid !== dbg.tid)) begin
+      fail($sformatf("debug grant expected %0b/%0d got %0b/%0d", op_slot, dbg.tid, grant.dbg,
+                     grant.tid));
+    end
+    if (grant.vec !== 1'b0 || grant.irq !== 1'b0) begin
+      fail("vector or entry grant without an interrupt");
     end
     if (perf_issue !== do_issue || perf_empty !== !(do_issue || write_issue) ||
         (do_issue && perf_issue_tid !== sel_tid)) begin
@@ -613,6 +680,7 @@ module tb_sched
       entry.wake    = 0;
       entry.first   = head_sum[sel_tid].has_memop;
       entry.mwr     = 0;
+      entry.dbg     = 0;
       entry.summary = head_sum[sel_tid];
       flight.push_back(entry);
       issued[sel_tid]++;
@@ -628,10 +696,26 @@ module tb_sched
       entry.wake    = 0;
       entry.first   = 0;
       entry.mwr     = 1;
+      entry.dbg     = 0;
       entry.summary = write_of(flight[e3].summary);
       flight.push_back(entry);
       write_issues++;
     end
+    if (op_slot) begin
+      flight_t entry;
+      entry.tid     = dbg.tid;
+      entry.issued  = cycle;
+      entry.removed = -1;
+      entry.wake    = 0;
+      entry.first   = 0;
+      entry.mwr     = 0;
+      entry.dbg     = 1;
+      entry.summary = debug_summary(dbg);
+      flight.push_back(entry);
+      dbg_ops++;
+    end
+    if (!dbg.valid) dbg_sent = 0;
+    else if (op_slot) dbg_sent = 1;
     for (int t = 0; t < MaxThreads; t++) begin
       if (write_issue && flight[e3].tid == tid_t'(t)) after_write[t] = 1;
       else if (turn == tid_t'(t)) after_write[t] = 0;
@@ -659,7 +743,8 @@ module tb_sched
     wake_pct     = 10;
     halt_pct     = 0;
     cfg_pct      = 0;
-    memop_pct = (phase % 2 == 0) ? 5 : 40;
+    dbg_pct      = 2;
+    memop_pct    = (phase % 2 == 0) ? 5 : 40;
     case (phase % 6)
       0: begin
         sched_cfg = '0;
@@ -726,6 +811,9 @@ module tb_sched
     errors     = 0;
     lock_read_gated       = 0;
     decision_cycle_issues = 0;
+    dbg_sent              = 0;
+    dbg_done              = 0;
+    dbg_ops               = 0;
     prev_cfg   = '0;
     for (int t = 0; t < MaxThreads; t++) begin
       model_state[t]  = TS_HALTED;
@@ -760,6 +848,8 @@ module tb_sched
              write_removed, write_redirected);
     $display("  lock-reads removed in E2 %0d, issues removed in R after their decision cycle %0d",
              lock_read_gated, decision_cycle_issues);
+    $display("  debug micro-ops %0d", dbg_ops);
+    if (dbg_ops == 0) fail("debug coverage goal missed");
     if (write_issues == 0 || write_removed == 0 || after_write_holds == 0 ||
         early_wake_holds == 0 || lock_read_gated == 0 || decision_cycle_issues == 0) begin
       fail("memop coverage goal missed");
