@@ -203,7 +203,7 @@ packets, moves the granted one into its R register and builds the micro-ops.
 Every signal from ``eel_fetch`` to ``eel_sched`` is a register output, with no
 logic between the register and the port. The grant is the only signal in the
 other direction, and nothing that it drives returns to ``eel_sched`` in the
-same cycle. A path through S therefore crosses two unit boundaries: from the
+same cycle. A path through S therefore crosses two unit boundaries, from the
 summary registers of ``eel_fetch`` through the arbitration of ``eel_sched``
 into the select of ``eel_fetch``.
 
@@ -452,7 +452,7 @@ R-stage decode
 The S select and the R register are in ``eel_fetch_issue``, a module of
 ``eel_fetch`` that is laid out on its own at four threads. The next R-stage
 ``ppkt_t`` is an and-or of the granted sources: the four queue heads, the
-vector-buffer packet and the three micro-ops. The grant drives about 450 bits
+vector-buffer packet and the three micro-ops. The grant drives all 478 bits
 of that select, so no other logic is placed on it. The micro-ops are built
 from registers only: the grant's kind bits and thread, ``dbg_i``,
 ``irq_req_i`` and the module's own copy of the memop slot of its R packet,
@@ -461,10 +461,11 @@ carried to E3 with the packet's ``is_wait``. ``dbg_packet`` and
 
 The R decoder (``eel_decode``) turns the R register into the ``pkt_t`` that
 ``eel_regfile``, both ``eel_xu``, both ``eel_du`` and ``eel_flow`` receive
-(``r_pkt_o``). It is combinational and runs beside the register read. Four slot decoders produce the operation,
-immediates, addressing mode and condition of each slot. The read operands
-are passed through unchanged, so the register read selects come from the
-R-stage register. The ``header`` and ``summary`` are passed through as well.
+(``r_pkt_o``). It is combinational and runs beside the register read. Four
+slot decoders produce the operation, immediates, addressing mode and condition
+of each slot. The read operands are passed through unchanged, so the register
+read selects come from the R-stage register. The ``header`` and ``summary``
+are passed through as well.
 
 The micro-ops are decoded as follows.
 

@@ -410,7 +410,9 @@ module eel_fetch
               if (pop_hit[t]) begin
                 head_q[t] <= next_q[t];
                 next_v_q[t] <= wr;
-                if (wr) next_q[t] <= dec_pkt;
+                if (wr) begin
+                  next_q[t] <= dec_pkt;
+                end
               end
             end
           endcase

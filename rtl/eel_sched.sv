@@ -327,7 +327,6 @@ module eel_sched
 
   // grant to eel_fetch
   always_comb begin
-    grant_o       = '0;
     grant_o.head  = grant & ~vec_sel;
     grant_o.vec   = issue && vec_sel[sel_tid];
     grant_o.write = write_slot;
@@ -341,10 +340,8 @@ module eel_sched
     r_sum_d = '0;
     if (write_slot) begin
       r_sum_d.is_wait = wait_q[StE3];
-    end else if (op_slot) begin
-      if (dbg_slot) begin
-        r_sum_d = dbg_summary(dbg_i.write, dbg_i.cr, dbg_i.num);
-      end
+    end else if (op_slot && dbg_slot) begin
+      r_sum_d = dbg_summary(dbg_i.write, dbg_i.cr, dbg_i.num);
     end else if (issue) begin
       r_sum_d = head_sum[sel_tid];
     end

@@ -41,7 +41,7 @@ module tb_decode;
       .pkt_o(pkt)
   );
 
-  // R decoder alone, for the micro-ops that eel_sched builds
+  // R decoder alone, for the micro-ops that eel_fetch builds with the eel_pkg functions
   ppkt_t                      op_ppkt;
   pkt_t                       op_pkt;
 
@@ -924,22 +924,15 @@ module tb_decode;
     chk("imm3", 64'(pkt.uop[3].imm), 3);
     chk("cls1", 64'(pkt.uop[1].cls), UC_ALU);
 
-    // micro-ops of the scheduler, decoded in R
-    op_ppkt = '0;
-    op_ppkt.header.irq = 1'b1;
-    op_ppkt.slot[0].word = 32'd19;
+    // injected micro-ops, decoded in R
+    op_ppkt = irq_packet(5'd19);
     #1;
     name = "entry micro-op";
     chk("irq", 64'(op_pkt.header.irq), 1);
     chk("imm", 64'(op_pkt.uop[0].imm), 19);
     for (int s = 0; s < NumSlots; s++) chk($sformatf("uop%0d.cls", s), 64'(op_pkt.uop[s].cls), 0);
 
-    op_ppkt = '0;
-    op_ppkt.header.dbg = 1'b1;
-    op_ppkt.dbg_write = 1'b1;
-    op_ppkt.dbg_num = 5'd7;
-    op_ppkt.slot[0].word = 32'hdead_beef;
-    op_ppkt.summary.wr_short[7] = 1'b1;
+    op_ppkt = dbg_packet(1'b1, 1'b0, 5'd7, 32'hdead_beef);
     #1;
     name = "debug register write";
     chk("dbg", 64'(op_pkt.header.dbg), 1);
@@ -950,11 +943,7 @@ module tb_decode;
     chk("wr_short", 64'(op_pkt.summary.wr_short), regs('{7}));
     for (int s = 1; s < NumSlots; s++) chk($sformatf("uop%0d.cls", s), 64'(op_pkt.uop[s].cls), 0);
 
-    op_ppkt.dbg_cr = 1'b1;
-    op_ppkt.dbg_num = CR_M1;
-    op_ppkt.summary.wr_short = '0;
-    op_ppkt.summary.wr_short[IdM1] = 1'b1;
-    op_ppkt.summary.cr_wr = 1'b1;
+    op_ppkt = dbg_packet(1'b1, 1'b1, 5'(CR_M1), 32'hdead_beef);
     #1;
     name = "debug write of M1";
     chk("cls", 64'(op_pkt.uop[0].cls), UC_FLOW);
@@ -963,20 +952,17 @@ module tb_decode;
     chk("b_imm", 64'(op_pkt.uop[0].b_imm), 1);
     chk_ref("d", op_pkt.uop[0].d, 1, 0, IdM1);
     chk("cr_wr", 64'(op_pkt.summary.cr_wr), 1);
+    chk("wr_short", 64'(op_pkt.summary.wr_short), regs('{IdM1}));
 
-    op_ppkt.dbg_num = CR_USR;
+    op_ppkt = dbg_packet(1'b1, 1'b1, 5'(CR_USR), 32'hdead_beef);
     #1;
     name = "debug write of USR";
     chk("fl.op", 64'(op_pkt.uop[0].fl.op), FL_TFRCR);
     chk("fl.cr", 64'(op_pkt.uop[0].fl.cr), CR_USR);
     chk_ref("d", op_pkt.uop[0].d, 0, 0, 0);
+    chk("wr_short", 64'(op_pkt.summary.wr_short), 0);
 
-    op_ppkt = '0;
-    op_ppkt.header.dbg = 1'b1;
-    op_ppkt.dbg_num = 5'd12;
-    op_ppkt.slot[0].a = '{en: 1'b1, pair: 1'b0, id: 6'd12};
-    op_ppkt.summary.rd_mask[12] = 1'b1;
-    op_ppkt.summary.cr_rd = 1'b1;
+    op_ppkt = dbg_packet(1'b0, 1'b0, 5'd12, 32'h0);
     #1;
     name = "debug register read";
     chk("cls", 64'(op_pkt.uop[0].cls), UC_FLOW);
@@ -986,15 +972,15 @@ module tb_decode;
     chk_ref("d", op_pkt.uop[0].d, 0, 0, 0);
     chk("rd_mask", 64'(op_pkt.summary.rd_mask), regs('{12}));
 
-    op_ppkt.dbg_cr = 1'b1;
-    op_ppkt.dbg_num = CR_STATUS;
-    op_ppkt.slot[0].a = '0;
-    op_ppkt.summary.rd_mask = '0;
+    op_ppkt = dbg_packet(1'b0, 1'b1, 5'(CR_STATUS), 32'h0);
     #1;
     name = "debug read of STATUS";
     chk("fl.op", 64'(op_pkt.uop[0].fl.op), FL_TFRRC);
     chk("fl.cr", 64'(op_pkt.uop[0].fl.cr), CR_STATUS);
     chk_ref("a", op_pkt.uop[0].a, 0, 0, 0);
+    chk("rd_mask", 64'(op_pkt.summary.rd_mask), 0);
+    chk("cr_rd", 64'(op_pkt.summary.cr_rd), 1);
+    chk("has_flow", 64'(op_pkt.summary.has_flow), 1);
 
     // write micro-op: the memop slot is decoded as usual
     op_ppkt = '0;
