@@ -221,22 +221,22 @@ time, on a development machine shared with other jobs.
    * - ``sched_resv``
      - smtbmc yices
      - k-induction, depth 12
-     - 13 s
+     - 15 s
      - pass
    * - ``sched_scoreboard``
      - abc pdr
      - unbounded
-     - 48 s
+     - 62 s
      - pass
    * - ``regfile_commit``
      - smtbmc bitwuzla
      - k-induction, depth 8
-     - 44 s
+     - 50 s
      - pass
    * - ``flow_commit``
      - smtbmc yices
      - k-induction, depth 6
-     - 3 s
+     - 4 s
      - pass
 
 The register-file depth is 8 because the first W packet after reset is in
