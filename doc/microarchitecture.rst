@@ -270,12 +270,12 @@ into the select of ``eel_fetch``.
    * - none
      - All zero. ``pipe_o`` shows R empty.
 
-``eel_sched`` places the vector buffer (``vec_ready_i``, ``vec_sum_i``) in
+``eel_sched`` uses the vector buffer (``vec_ready_i``, ``vec_sum_i``) in
 place of the reserved thread's queue head while it selects the handler packet,
 and a grant of that thread then sets ``vec`` instead of ``head[t]``. It
-registers the granted summary as its own R-stage record, with the write,
-entry and debug kinds in its stage registers, and uses that record for the
-scoreboard and its checks. ``dbg_summary`` of ``eel_pkg`` gives the summary of
+registers the granted summary as its own R-stage record, keeps the write and
+entry kinds in its stage registers, and uses both for the scoreboard and its
+checks. ``dbg_summary`` of ``eel_pkg`` gives the summary of
 a debug micro-op to both units.
 
 ``vec_ready_o`` is a register, so in the first cycle after a change of the
