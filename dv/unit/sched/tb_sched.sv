@@ -13,17 +13,18 @@ module tb_sched
     logic wake;
     bit   first;
     bit   mwr;
-    ppkt_t pkt;
+    bit   dbg;
+    pkt_summary_t summary;
   } flight_t;
 
   logic                           clk;
   logic                           rst_n;
 
   logic          [MaxThreads-1:0] head_valid;
-  ppkt_t         [MaxThreads-1:0] head_pkt;
-  logic                           pop_valid;
-  tid_t                           pop_tid;
-  ppkt_t                          r_pkt;
+  pkt_summary_t  [MaxThreads-1:0] head_sum;
+  logic                           vec_ready;
+  pkt_summary_t                   vec_sum;
+  grant_t                         grant;
   pipe_t                          pipe;
   redirect_t                      redirect;
   wdec_t                          wdec;
@@ -39,11 +40,9 @@ module tb_sched
 
   irq_req_t      [MaxThreads-1:0] irq_req;
   logic          [MaxThreads-1:0] irq_ie;
-  logic          [MaxThreads-1:0] vec_sel;
   vec_issue_t                     vec_issue;
   irq_req_t      [MaxThreads-1:0] irq_park;
   dbg_req_t                       dbg;
-  logic                           vec_ready;
 
   eel_sched #(
     .NUM_THREADS(NUM_THREADS)
@@ -51,10 +50,10 @@ module tb_sched
     .clk_i           (clk),
     .rst_ni          (rst_n),
     .head_valid_i    (head_valid),
-    .head_pkt_i      (head_pkt),
-    .pop_valid_o     (pop_valid),
-    .pop_tid_o       (pop_tid),
-    .r_pkt_o         (r_pkt),
+    .head_sum_i      (head_sum),
+    .vec_ready_i     (vec_ready),
+    .vec_sum_i       (vec_sum),
+    .grant_o         (grant),
     .pipe_o          (pipe),
     .redirect_i      (redirect),
     .wdec_i          (wdec),
@@ -69,11 +68,9 @@ module tb_sched
     .perf_empty_o    (perf_empty),
     .irq_req_i       (irq_req),
     .irq_ie_i        (irq_ie),
-    .vec_sel_o       (vec_sel),
     .vec_issue_o     (vec_issue),
     .irq_park_o      (irq_park),
-    .dbg_i           (dbg),
-    .vec_ready_i     (vec_ready)
+    .dbg_i           (dbg)
   );
 
   initial clk = 1'b0;
@@ -89,6 +86,7 @@ module tb_sched
   int unsigned   halt_pct;
   int unsigned   cfg_pct;
   int unsigned   memop_pct;
+  int unsigned   dbg_pct;
 
   // reference model state
   int            cycle;
@@ -104,6 +102,8 @@ module tb_sched
   bit            redirect_due  [MaxThreads];
   bit            head_gone     [MaxThreads];
   sched_cfg_t    prev_cfg;
+  bit            dbg_sent;
+  bit            dbg_done;
 
   // results
   int            errors;
@@ -122,6 +122,7 @@ module tb_sched
   int            write_redirected;
   int            lock_read_gated;
   int            decision_cycle_issues;
+  int            dbg_ops;
   int            resv_eligible;
   int            resv_wait;
   int            resv_worst;
@@ -144,68 +145,70 @@ module tb_sched
     return mask;
   endfunction
 
-  // a memop word has group 01 and form 11 in bits 27:24
-  function automatic bit memop_word(pslot_t pslot);
-    return pslot.valid && !pslot.sub && pslot.word[27:24] == 4'b0111;
+  function automatic pkt_summary_t random_summary();
+    pkt_summary_t summary;
+    summary           = '0;
+    summary.rd_mask   = random_regs($urandom_range(3));
+    summary.wr_short  = random_regs($urandom_range(2));
+    summary.wr_long   = chance(40) != 0 ? random_regs($urandom_range(1, 2)) : '0;
+    summary.prd_mask  = chance(30) != 0 ? 4'($urandom()) : '0;
+    summary.pwr_short = chance(30) != 0 ? 4'($urandom()) : '0;
+    summary.pwr_long  = chance(15) != 0 ? 4'($urandom()) : '0;
+    summary.usr_rd    = chance(10) != 0;
+    summary.usr_wr    = chance(10) != 0;
+    summary.hist_rd   = chance(5) != 0;
+    summary.hist_wr   = chance(5) != 0;
+    summary.cr_rd     = chance(5) != 0;
+    summary.cr_wr     = chance(5) != 0;
+    summary.has_mem   = chance(40) != 0;
+    summary.has_store = summary.has_mem && chance(40) != 0;
+    summary.has_memop = summary.has_mem && !summary.has_store && chance(memop_pct) != 0;
+    summary.has_flow  = chance(20) != 0;
+    summary.flow_slot = 2'($urandom());
+    summary.is_wait   = chance(2) != 0;
+    summary.is_trap   = chance(2) != 0;
+    return summary;
   endfunction
 
-  function automatic pslot_t random_slot();
-    pslot_t pslot;
-    pslot       = '0;
-    pslot.valid = chance(80) != 0;
-    pslot.sub   = chance(10) != 0;
-    pslot.word  = $urandom();
-    pslot.a     = '{en: 1'($urandom()), pair: 1'($urandom()), id: reg_id_t'($urandom_range(35))};
-    pslot.b     = '{en: 1'($urandom()), pair: 1'($urandom()), id: reg_id_t'($urandom_range(35))};
-    pslot.c     = '{en: 1'($urandom()), pair: 1'($urandom()), id: reg_id_t'($urandom_range(35))};
-    if (memop_word(pslot)) pslot.word[24] = 1'b0;
-    return pslot;
+  // write micro-op of a memop packet: no scoreboard masks
+  function automatic pkt_summary_t write_of(pkt_summary_t first);
+    pkt_summary_t summary;
+    summary         = '0;
+    summary.is_wait = first.is_wait;
+    return summary;
   endfunction
 
-  function automatic ppkt_t random_pkt();
-    ppkt_t pkt;
-    pkt            = '0;
-    pkt.header.pc         = $urandom();
-    pkt.header.seq_pc     = $urandom();
-    pkt.header.next_pc    = $urandom();
-    for (int slot = 0; slot < NumSlots; slot++) pkt.slot[slot] = random_slot();
-    pkt.summary.rd_mask    = random_regs($urandom_range(3));
-    pkt.summary.wr_short   = random_regs($urandom_range(2));
-    pkt.summary.wr_long    = chance(40) != 0 ? random_regs($urandom_range(1, 2)) : '0;
-    pkt.summary.prd_mask   = chance(30) != 0 ? 4'($urandom()) : '0;
-    pkt.summary.pwr_short  = chance(30) != 0 ? 4'($urandom()) : '0;
-    pkt.summary.pwr_long   = chance(15) != 0 ? 4'($urandom()) : '0;
-    pkt.summary.usr_rd     = chance(10) != 0;
-    pkt.summary.usr_wr     = chance(10) != 0;
-    pkt.summary.hist_rd    = chance(5) != 0;
-    pkt.summary.hist_wr    = chance(5) != 0;
-    pkt.summary.cr_rd      = chance(5) != 0;
-    pkt.summary.cr_wr      = chance(5) != 0;
-    pkt.summary.has_mem    = chance(40) != 0;
-    pkt.summary.has_store  = pkt.summary.has_mem && chance(40) != 0;
-    pkt.summary.has_memop  = pkt.summary.has_mem && !pkt.summary.has_store &&
-                             chance(memop_pct) != 0;
-    pkt.summary.is_wait    = chance(2) != 0;
-    if (pkt.summary.has_memop) begin
-      int slot;
-      slot                        = SlotD0 + $urandom_range(1);
-      pkt.slot[slot].valid        = 1'b1;
-      pkt.slot[slot].sub          = 1'b0;
-      pkt.slot[slot].word[27:24]  = 4'b0111;
+  // debug micro-op summary
+  // A general register write is a short write outside the flow unit. Every
+  // other access goes through the flow unit, and only M0, M1, CS0 and CS1 of
+  // the control registers have register ids.
+  function automatic pkt_summary_t debug_summary(dbg_req_t req);
+    pkt_summary_t summary;
+    reg_id_t      id;
+    bit           has_id;
+    summary = '0;
+    id      = reg_id_t'(req.num);
+    has_id  = !req.cr;
+    if (req.cr) begin
+      case (req.num)
+        CR_M0:   id = IdM0;
+        CR_M1:   id = IdM1;
+        CR_CS0:  id = IdCs0;
+        CR_CS1:  id = IdCs1;
+        default: ;
+      endcase
+      has_id = id != reg_id_t'(req.num);
     end
-    return pkt;
-  endfunction
-
-  // write micro-op of a memop packet: only its memop slot, no scoreboard masks
-  function automatic ppkt_t write_of(ppkt_t first);
-    ppkt_t pkt;
-    pkt         = '0;
-    pkt.header.mwr     = 1'b1;
-    pkt.summary.is_wait = first.summary.is_wait;
-    for (int slot = SlotD0; slot <= SlotD1; slot++) begin
-      if (memop_word(first.slot[slot])) pkt.slot[slot] = first.slot[slot];
+    if (req.write) begin
+      summary.wr_short[id] = has_id;
+      summary.cr_wr        = req.cr;
+    end else begin
+      summary.rd_mask[id] = has_id;
+      summary.cr_rd       = 1'b1;
     end
-    return pkt;
+    summary.has_flow  = req.cr || !req.write;
+    summary.flow_slot = 2'(SlotX0);
+    return summary;
   endfunction
 
   function automatic int age(flight_t entry);
@@ -218,25 +221,25 @@ module tb_sched
   endfunction
 
   // distance rule of the reference: result of distance d usable d cycles on
-  function automatic bit blocked(tid_t t, ppkt_t head);
+  function automatic bit blocked(tid_t t, pkt_summary_t head);
     foreach (flight[i]) begin
-      int   d;
-      ppkt_t older;
+      int           d;
+      pkt_summary_t older;
       if (flight[i].tid != t || !present(flight[i])) continue;
       d     = age(flight[i]);
-      older = flight[i].pkt;
-      if (d < 2 && ((head.summary.rd_mask & older.summary.wr_short) != 0 ||
-                    (head.summary.prd_mask & older.summary.pwr_short) != 0)) begin
+      older = flight[i].summary;
+      if (d < 2 && ((head.rd_mask & older.wr_short) != 0 ||
+                    (head.prd_mask & older.pwr_short) != 0)) begin
         return 1;
       end
       if (d < 4) begin
-        if ((head.summary.rd_mask & older.summary.wr_long) != 0 ||
-            (head.summary.prd_mask & older.summary.pwr_long) != 0) return 1;
-        if (head.summary.usr_rd && older.summary.usr_wr) return 1;
-        if (head.summary.hist_rd && older.summary.hist_wr) return 1;
-        if (head.summary.cr_rd && older.summary.cr_wr) return 1;
+        if ((head.rd_mask & older.wr_long) != 0 ||
+            (head.prd_mask & older.pwr_long) != 0) return 1;
+        if (head.usr_rd && older.usr_wr) return 1;
+        if (head.hist_rd && older.hist_wr) return 1;
+        if (head.cr_rd && older.cr_wr) return 1;
       end
-      if (d < 3 && (head.summary.has_store || head.summary.has_memop)) return 1;
+      if (d < 3 && (head.has_store || head.has_memop)) return 1;
     end
     return 0;
   endfunction
@@ -250,7 +253,7 @@ module tb_sched
 
   function automatic bit wait_pending(tid_t t);
     foreach (flight[i]) begin
-      if (flight[i].tid == t && present(flight[i]) && flight[i].pkt.summary.is_wait) return 1;
+      if (flight[i].tid == t && present(flight[i]) && flight[i].summary.is_wait) return 1;
     end
     return 0;
   endfunction
@@ -281,12 +284,31 @@ module tb_sched
   task automatic drive();
     int w;
 
+    // debug access to a halted thread
+    // The request is held until its micro-op is decided, and the thread is
+    // neither started nor redirected in the meantime.
+    if (dbg_done) begin
+      dbg      = '0;
+      dbg_done = 0;
+    end else if (!dbg.valid && chance(dbg_pct) != 0) begin
+      tid_t t;
+      t = tid_t'($urandom_range(NUM_THREADS - 1));
+      if (model_state[t] == TS_HALTED) begin
+        dbg.valid = 1'b1;
+        dbg.tid   = t;
+        dbg.write = 1'($urandom());
+        dbg.cr    = 1'($urandom());
+        dbg.num   = 5'($urandom());
+        dbg.data  = $urandom();
+      end
+    end
+
     for (int t = 0; t < MaxThreads; t++) begin
       if (head_gone[t]) head_valid[t] = 1'b0;
       head_gone[t] = 0;
       if (!head_valid[t] && chance(head_pct) != 0) begin
         head_valid[t] = 1'b1;
-        head_pkt[t]   = random_pkt();
+        head_sum[t]   = random_summary();
       end
     end
 
@@ -298,10 +320,11 @@ module tb_sched
       roll       = $urandom_range(99);
       wdec.valid = 1'b1;
       wdec.tid   = flight[w].tid;
-      wdec.pc    = flight[w].pkt.header.pc;
-      if (flight[w].mwr) begin
+      wdec.pc    = $urandom();
+      if (flight[w].mwr || flight[w].dbg) begin
         wdec.commit  = 1'b1;
-        wdec.is_wait = flight[w].pkt.summary.is_wait;
+        wdec.is_wait = flight[w].summary.is_wait;
+        if (flight[w].dbg) dbg_done = 1;
       end else if (roll < park_pct) begin
         wdec.park = 1'b1;
       end else if (roll < park_pct + exc_pct) begin
@@ -309,7 +332,7 @@ module tb_sched
         wdec.cause = CauseTrap;
       end else begin
         wdec.commit  = 1'b1;
-        wdec.is_wait = flight[w].pkt.summary.is_wait;
+        wdec.is_wait = flight[w].summary.is_wait;
       end
     end
 
@@ -330,6 +353,7 @@ module tb_sched
     if (!redirect.valid && chance(redirect_pct) != 0) begin
       redirect.valid = 1'b1;
       redirect.tid   = tid_t'($urandom_range(NUM_THREADS - 1));
+      if (dbg.valid && redirect.tid == dbg.tid) redirect.valid = 1'b0;
     end
     redirect.pc = $urandom();
 
@@ -337,17 +361,19 @@ module tb_sched
       wake[t] = chance(wake_pct) != 0;
     end
 
-    // interrupts and debug accesses are left to the interrupt testbench
+    // interrupts are left to the interrupt testbench
+    // The vector buffer is offered at random, and with no interrupt taken it
+    // must never be granted.
     irq_req   = '0;
     irq_ie    = '0;
-    dbg       = '0;
-    vec_ready = 1'b0;
+    vec_ready = sched_cfg.resv_en && chance(50) != 0;
+    vec_sum   = random_summary();
 
     run_ctl = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       case (model_state[t])
         TS_HALTED: begin
-          if (chance(20) != 0) begin
+          if (!(dbg.valid && dbg.tid == tid_t'(t)) && chance(20) != 0) begin
             if (chance(30) != 0) run_ctl.step[t] = 1'b1;
             else run_ctl.start[t] = 1'b1;
           end
@@ -384,6 +410,7 @@ module tb_sched
     int            dec;
     bit            write_slot;
     bit            write_issue;
+    bit            op_slot;
 
     for (int t = 0; t < MaxThreads; t++) begin
       kill_w[t] = wdec.valid && (wdec.park || wdec.exc) && wdec.tid == tid_t'(t);
@@ -407,6 +434,8 @@ module tb_sched
     dec         = decided();
     write_slot  = e3 >= 0 && flight[e3].first && !kill_w[flight[e3].tid];
     write_issue = write_slot;
+    op_slot     = !write_slot && dbg.valid && !dbg_sent && dbg.tid == turn &&
+                  int'(turn) < NUM_THREADS && model_state[turn] == TS_HALTED;
 
     // wake record, from the cycle the requests leave in E2
     foreach (flight[i]) begin
@@ -434,8 +463,8 @@ module tb_sched
              ));
       end
     end
-    if (in_stage(StR) >= 0 && r_pkt !== flight[in_stage(StR)].pkt)
-      fail("r_pkt differs from the issued head");
+    if (in_stage(StR) >= 0 && u_dut.r_sum_q !== flight[in_stage(StR)].summary)
+      fail("R-stage summary differs from the granted packet");
 
     // readiness
     for (int t = 0; t < MaxThreads; t++) begin
@@ -452,7 +481,7 @@ module tb_sched
           hold = 1;
         end
       end
-      if (head_valid[t] && head_pkt[t].summary.has_memop &&
+      if (head_valid[t] && head_sum[t].has_memop &&
           !(sched_cfg.resv_en && sched_cfg.resv_tid == tid_t'(t))) begin
         bit other_woken;
         bit other_replay;
@@ -471,7 +500,7 @@ module tb_sched
           hold = 1;
         end
       end
-      ready_early[t] = !hold && !blocked(tid_t'(t), head_pkt[t]);
+      ready_early[t] = !hold && !blocked(tid_t'(t), head_sum[t]);
       if (!hold && !ready_early[t]) hazard_stalls++;
       ready[t] = ready_early[t];
     end
@@ -482,6 +511,8 @@ module tb_sched
     sel_tid = turn;
     if (write_slot) begin
       if (flight[e3].tid != turn) fail("write micro-op outside its thread's turn");
+    end else if (op_slot) begin
+      // the debug micro-op takes the turn
     end else if (ready_early[turn]) begin
       sel = 1;
       own = 1;
@@ -489,7 +520,7 @@ module tb_sched
       for (int i = 1; i <= MaxThreads; i++) begin
         tid_t c;
         c = last_steal + tid_t'(i);
-        if (ready_early[c] && !head_pkt[c].summary.has_memop &&
+        if (ready_early[c] && !head_sum[c].has_memop &&
             !(sched_cfg.resv_en && sched_cfg.resv_tid == c)) begin
           sel     = 1;
           sel_tid = c;
@@ -499,11 +530,27 @@ module tb_sched
     end
     do_issue = sel && !kill_w[sel_tid];
 
-    if (pop_valid !== do_issue || (do_issue && pop_tid !== sel_tid)) begin
-      fail(
-        $sformatf(
-        "issue expected %0b/%0d got %0b/%0d (turn %0d)", do_issue, sel_tid, pop_valid, pop_tid, turn
-        ));
+    begin
+      logic [MaxThreads-1:0] head_grant;
+      head_grant = '0;
+      if (do_issue) head_grant[sel_tid] = 1'b1;
+      if (grant.head !== head_grant || (do_issue && grant.tid !== sel_tid)) begin
+        fail($sformatf(
+             "issue expected %b/%0d got %b/%0d (turn %0d)", head_grant, sel_tid, grant.head,
+             grant.tid, turn));
+      end
+    end
+    if (grant.write !== write_issue || (write_issue && grant.tid !== flight[e3].tid)) begin
+      fail($sformatf(
+           "write grant expected %0b/%0d got %0b/%0d", write_issue, write_issue ? flight[e3].tid : 0,
+           grant.write, grant.tid));
+    end
+    if (grant.dbg !== op_slot || (op_slot && grant.tid !== dbg.tid)) begin
+      fail($sformatf("debug grant expected %0b/%0d got %0b/%0d", op_slot, dbg.tid, grant.dbg,
+                     grant.tid));
+    end
+    if (grant.vec !== 1'b0 || grant.irq !== 1'b0) begin
+      fail("vector or entry grant without an interrupt");
     end
     if (perf_issue !== do_issue || perf_empty !== !(do_issue || write_issue) ||
         (do_issue && perf_issue_tid !== sel_tid)) begin
@@ -631,9 +678,10 @@ module tb_sched
       entry.issued  = cycle;
       entry.removed = -1;
       entry.wake    = 0;
-      entry.first   = head_pkt[sel_tid].summary.has_memop;
+      entry.first   = head_sum[sel_tid].has_memop;
       entry.mwr     = 0;
-      entry.pkt     = head_pkt[sel_tid];
+      entry.dbg     = 0;
+      entry.summary = head_sum[sel_tid];
       flight.push_back(entry);
       issued[sel_tid]++;
       if (!own) steals++;
@@ -648,10 +696,26 @@ module tb_sched
       entry.wake    = 0;
       entry.first   = 0;
       entry.mwr     = 1;
-      entry.pkt     = write_of(flight[e3].pkt);
+      entry.dbg     = 0;
+      entry.summary = write_of(flight[e3].summary);
       flight.push_back(entry);
       write_issues++;
     end
+    if (op_slot) begin
+      flight_t entry;
+      entry.tid     = dbg.tid;
+      entry.issued  = cycle;
+      entry.removed = -1;
+      entry.wake    = 0;
+      entry.first   = 0;
+      entry.mwr     = 0;
+      entry.dbg     = 1;
+      entry.summary = debug_summary(dbg);
+      flight.push_back(entry);
+      dbg_ops++;
+    end
+    if (!dbg.valid) dbg_sent = 0;
+    else if (op_slot) dbg_sent = 1;
     for (int t = 0; t < MaxThreads; t++) begin
       if (write_issue && flight[e3].tid == tid_t'(t)) after_write[t] = 1;
       else if (turn == tid_t'(t)) after_write[t] = 0;
@@ -679,7 +743,8 @@ module tb_sched
     wake_pct     = 10;
     halt_pct     = 0;
     cfg_pct      = 0;
-    memop_pct = (phase % 2 == 0) ? 5 : 40;
+    dbg_pct      = 2;
+    memop_pct    = (phase % 2 == 0) ? 5 : 40;
     case (phase % 6)
       0: begin
         sched_cfg = '0;
@@ -729,7 +794,8 @@ module tb_sched
 
     rst_n      = 1'b0;
     head_valid = '0;
-    head_pkt   = '0;
+    head_sum   = '0;
+    vec_sum    = '0;
     redirect   = '0;
     wdec       = '0;
     wake       = '0;
@@ -745,6 +811,9 @@ module tb_sched
     errors     = 0;
     lock_read_gated       = 0;
     decision_cycle_issues = 0;
+    dbg_sent              = 0;
+    dbg_done              = 0;
+    dbg_ops               = 0;
     prev_cfg   = '0;
     for (int t = 0; t < MaxThreads; t++) begin
       model_state[t]  = TS_HALTED;
@@ -779,6 +848,8 @@ module tb_sched
              write_removed, write_redirected);
     $display("  lock-reads removed in E2 %0d, issues removed in R after their decision cycle %0d",
              lock_read_gated, decision_cycle_issues);
+    $display("  debug micro-ops %0d", dbg_ops);
+    if (dbg_ops == 0) fail("debug coverage goal missed");
     if (write_issues == 0 || write_removed == 0 || after_write_holds == 0 ||
         early_wake_holds == 0 || lock_read_gated == 0 || decision_cycle_issues == 0) begin
       fail("memop coverage goal missed");
