@@ -253,11 +253,17 @@ module eel_fetch
   assign req_rotate = req_grant != '0 &&
                       !(sched_cfg_i.resv_en && req_grant[sched_cfg_i.resv_tid]);
 
+  // The address is an and-or over the one-hot grant rather than a mux on
+  // req_tid, because the port's output delay leaves this path no room for the
+  // encoder.
   always_comb begin
     imem_req_o = '0;
     imem_req_o.valid = vb_want || req_grant != '0;
     imem_req_o.tid = req_tid;
-    imem_req_o.addr = vb_want ? {vb_addr_q[31:4], 4'd0} : req_addr[req_tid];
+    imem_req_o.addr = vb_want ? {vb_addr_q[31:4], 4'd0} : '0;
+    for (int t = 0; t < MaxThreads; t++) begin
+      imem_req_o.addr |= {32{req_grant[t]}} & req_addr[t];
+    end
   end
 
   // requests in flight, dropped when their thread flushes
