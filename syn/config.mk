@@ -15,6 +15,7 @@ export VERILOG_INCLUDE_DIRS = $(EEL_RTL)
 export VERILOG_DEFINES = -D SYNTHESIS
 export VERILOG_TOP_PARAMS = $(EEL_PARAMS)
 export SDC_FILE = $(EEL_ROOT)/syn/constraint.sdc
+export EEL_SYN = $(EEL_ROOT)/syn
 
 # front end and mapping
 export SYNTH_HDL_FRONTEND = slang
@@ -61,6 +62,9 @@ export PLACE_PINS_ARGS = $(EEL_LAYOUT_PINS_$(EEL_TOP))
 # extracted parasitics take some slack back after the last repair.
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 20
+
+# the skew estimate of the clock uncertainty ends with clock tree synthesis
+export POST_CTS_TCL = $(EEL_ROOT)/syn/post_cts.tcl
 endif
 
 # floorplan and placement
