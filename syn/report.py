@@ -17,6 +17,9 @@ UNITS = [
 ]
 TOTAL_BUDGET = 240000
 
+# slack kept in make synth for each crossing between units
+CROSSING = 70
+
 # Stage of the logic in front of a register, from the register name. A register
 # named for stage N holds the packet of stage N, so its input is built in the
 # stage before.
@@ -165,6 +168,21 @@ def main():
             continue
         start, end, slack = row.read_text().strip().split("\t")
         print(f"  {title}: slack {float(slack):.1f}  {start} -> {end}")
+
+    # paths across units against their crossing allowances
+    print()
+    print("Paths across units (allowance 70 ps per crossing)")
+    for line in read(out, "sta_crossings.tsv").splitlines():
+        fields = line.split("\t")
+        if len(fields) != 5:
+            print(f"  {fields[0]}: no path found")
+            ok = False
+            continue
+        name, slack, start, end, visited = fields
+        crossings = len(visited.split()) - 1
+        allowance = CROSSING * crossings
+        print(f"  {name:<16} slack {float(slack):>7.1f}  crossings {crossings}  allowance {allowance:>5.0f}"
+              f"  margin {float(slack) - allowance:>7.1f}  {start} -> {end} ({visited})")
 
     # An input must not reach an output in the same cycle.
     rows = [line.split("\t") for line in through.splitlines() if line.strip()]

@@ -3,8 +3,9 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(realpath -m "${1:-$root/build/synth}")
-# with --timing-only, the netlist already in the output folder is timed again
-timing_only=${2:-}
+# --timing-only times the netlist already in the output folder again, and
+# --check-budgets times every budgeted unit of that netlist alone
+option=${2:-}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 top=${EEL_TOP:-eel_core}
 params=${EEL_PARAMS:-NUM_THREADS 4 NUM_GPRS 32}
@@ -15,11 +16,62 @@ flow_args=(-C "$flow_home" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out/o
 export TMPDIR=/tmp
 
 mkdir -p "$out"
+
+variant() {
+  make -s "${flow_args[@]}" print-FLOW_VARIANT | sed -n 's/^FLOW_VARIANT: //p'
+}
+wc_libs() {
+  make -s "${flow_args[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'
+}
+
+# Each unit is linked alone from a copy of the hierarchical netlist, because
+# OpenSTA cannot link a module whose name is an escaped identifier.
+unit_netlist() {
+  python3 "$root/syn/unit_netlist.py" "$1" "$out/units.v"
+}
+
+# run units.tcl for every top-level instance, two at a time, fetch first
+run_units() {
+  local mode=$1
+  local failed=0
+  local instance module
+  mkdir -p "$out/$mode"
+  rm -f "$out/$mode"/*
+  while IFS=$'\t' read -r instance module; do
+    if [ -n "$(jobs -rp | sed -n 2p)" ]; then
+      wait -n || failed=1
+    fi
+    STA_MODE=$mode STA_LIBS="$(wc_libs)" STA_NETLIST="$out/units.v" STA_INSTANCE="$instance" \
+      STA_MODULE="$module" STA_SDC="$root/syn/constraint.sdc" STA_OUT="$out/$mode" \
+      sta -no_init -no_splash -exit "$root/syn/units.tcl" \
+      >"$out/$mode/${instance//[^A-Za-z0-9_]/_}.log" 2>&1 &
+  done < <(sort -t $'\t' -k1,1 "$out/sta_units.tsv" | awk -F'\t' '$1 == "u_fetch"' ;
+           sort -t $'\t' -k1,1 "$out/sta_units.tsv" | awk -F'\t' '$1 != "u_fetch"')
+  while [ -n "$(jobs -rp)" ]; do
+    wait -n || failed=1
+  done
+  return $failed
+}
+
+if [ "$option" = --check-budgets ]; then
+  if [ "$top" != eel_core ] || [ ! -s "$out/sta_units.tsv" ]; then
+    echo "synth: --check-budgets needs the full-core timing in $out" >&2
+    exit 1
+  fi
+  unit_netlist "$out/orfs/results/asap7/$top/$(variant)/1_2_yosys.v"
+  if ! run_units check; then
+    echo "synth: a unit timing run failed, see $out/check" >&2
+    exit 1
+  fi
+  python3 "$root/syn/budget.py" "$out" --timed "$out/check"
+  exit $?
+fi
+
 rm -f "$out"/sta_*.txt "$out"/sta_*.tsv "$out"/summary.txt
 
 # synthesis
 start=$(date +%s)
-if [ "$timing_only" = --timing-only ]; then
+if [ "$option" = --timing-only ]; then
   echo "synth: synthesis skipped, timing the netlist in $out/orfs"
 elif ! make "${flow_args[@]}" synth >"$out/flow.log" 2>&1; then
   tail -n 40 "$out/flow.log"
@@ -29,11 +81,11 @@ else
   echo "synth: synthesis took $(($(date +%s) - start)) s"
 fi
 
-variant=$(make -s "${flow_args[@]}" print-FLOW_VARIANT | sed -n 's/^FLOW_VARIANT: //p')
+variant=$(variant)
 results=$out/orfs/results/asap7/$top/$variant
 reports=$out/orfs/reports/asap7/$top/$variant
 logs=$out/orfs/logs/asap7/$top/$variant
-wc_libs=$(make -s "${flow_args[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+wc_libs=$(wc_libs)
 
 cp "$reports/synth_stat.txt" "$out/synth_stat.txt"
 cp "$reports/synth_check.txt" "$out/synth_check.txt"
@@ -104,8 +156,75 @@ write_paths $out/sta_endpoints.tsv [find_timing_paths -path_delay max \
 report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} \
   -digits 1 > $out/sta_worst.txt
 
-# every unit port bit, with the timing of the pin that drives its net
+# the top-level instances
+proc unit_names {} {
+  set units {}
+  foreach cell [get_cells *] {
+    if {[get_property $cell is_hierarchical]} {
+      dict set units [get_full_name $cell] [get_property $cell ref_name]
+    }
+  }
+  return $units
+}
+
+proc unit_of {units pin} {
+  set name [get_full_name $pin]
+  set slash [string first / $name]
+  if {$slash < 0} {
+    return port
+  }
+  set head [string range $name 0 [expr {$slash - 1}]]
+  return [expr {[dict exists $units $head] ? $head : "top"}]
+}
+
+# units in the order a path visits them, glue cells of the top and core ports left out
+proc path_units {units pins} {
+  set visited {}
+  foreach pin $pins {
+    set unit [unit_of $units $pin]
+    if {$unit ne "port" && $unit ne "top" && $unit ne [lindex $visited end]} {
+      lappend visited $unit
+    }
+  }
+  return $visited
+}
+
+proc finite {value} {
+  return [expr {[string is double -strict $value] && abs($value) < 1e20}]
+}
+
+# Latest arrival and earliest required time of a pin over both transitions,
+# so that the slack holds for the arrival and the rest of the path together.
+# The same for hold with the earliest arrival.
+proc pin_timing {pin} {
+  set late -1e30
+  set required 1e30
+  set early 1e30
+  set needed -1e30
+  foreach rf {rise fall} {
+    set arrival [get_property $pin arrival_max_$rf]
+    set slack [get_property $pin slack_max_$rf]
+    if {[finite $arrival] && [finite $slack]} {
+      set late [expr {max($late, $arrival)}]
+      set required [expr {min($required, $arrival + $slack)}]
+    }
+    set arrival [get_property $pin arrival_min_$rf]
+    set slack [get_property $pin slack_min_$rf]
+    if {[finite $arrival] && [finite $slack]} {
+      set early [expr {min($early, $arrival)}]
+      set needed [expr {max($needed, $arrival - $slack)}]
+    }
+  }
+  if {$late < -1e29 || $early > 1e29} {
+    return {}
+  }
+  return [list $late [expr {$required - $late}] $early [expr {$early - $needed}]]
+}
+
+# every unit port bit, with the timing of the pin that drives its net and the
+# unit crossings of the worst path that arrives there
 proc write_boundary {file} {
+  set units [unit_names]
   set stream [open $file w]
   foreach cell [get_cells *] {
     if {![get_property $cell is_hierarchical]} {
@@ -137,20 +256,20 @@ proc write_boundary {file} {
         set kind "$kind core_output"
         unset output
       }
-      set timing {- - - - -}
+      set timing {- - - - - -}
       if {$driver ne "" && $kind ne "port"} {
         set vertex [lindex [$driver vertices] 0]
         set late [sta::vertex_worst_arrival_path $vertex max]
-        set early [sta::vertex_worst_arrival_path $vertex min]
-        if {$late ne "" && $late ne "NULL" && $early ne "" && $early ne "NULL"} {
+        set times [pin_timing $driver]
+        if {$late ne "" && $late ne "NULL" && [llength $times]} {
           # the input delay of a path that starts at a core input is kept apart
           set start [$late start_path]
           set external 0
           if {[string first / [get_full_name [$start pin]]] < 0} {
             set external [expr {[$start arrival] * 1e12}]
           }
-          set timing [list [expr {[$late arrival] * 1e12}] [get_property $driver slack_max] \
-                        [expr {[$early arrival] * 1e12}] [get_property $driver slack_min] $external]
+          set before [expr {[llength [path_units $units [$late pins]]] - 1}]
+          set timing [concat $times [list $external $before]]
         }
       }
       set driver_name [expr {$driver eq "" ? "-" : [get_full_name $driver]}]
@@ -181,6 +300,77 @@ if {$env(STA_TOP) eq "eel_core"} {
   report_worst_slack -max -digits 1 > $out/sta_cycle.txt
   report_tns -digits 1 >> $out/sta_cycle.txt
   write_boundary $out/sta_boundary.tsv
+
+  set stream [open $out/sta_units.tsv w]
+  dict for {instance module} [unit_names] {
+    puts $stream "$instance\t$module"
+  }
+  close $stream
+
+  # paths that cross units, with the units they visit
+  set units [unit_names]
+  set cells {}
+  foreach cell [get_cells *] {
+    dict set cells [get_full_name $cell] $cell
+  }
+  proc unit_pins {cells patterns} {
+    set pins {}
+    foreach pattern $patterns {
+      set slash [string first / $pattern]
+      set instance [string range $pattern 0 [expr {$slash - 1}]]
+      set port [string range $pattern [expr {$slash + 1}] end]
+      foreach pin [get_pins -of_objects [dict get $cells $instance]] {
+        set name [string range [get_full_name $pin] [expr {$slash + 1}] end]
+        if {[regsub {\[[0-9]+\]$} $name {}] eq $port} {
+          lappend pins $pin
+        }
+      }
+    }
+    return $pins
+  }
+
+  # Each path is given by the unit ports it passes, in order.
+  set stream [open $out/sta_crossings.tsv w]
+  foreach {name groups} {
+    select {{u_sched/head_pkt_i}}
+    enable {{u_flow/en_e1_o}}
+    enable_operand {{u_regfile/opnd_o} {u_flow/en_e1_o}}
+    request {{u_flow/req_ok_e1_o}}
+    request_operand {{u_regfile/opnd_o} {g_du[0].u_du/misalign_e1_o g_du[1].u_du/misalign_e1_o}
+                     {u_flow/req_ok_e1_o}}
+    request_address {{g_du[0].u_du/opnd_i g_du[1].u_du/opnd_i}
+                     {g_du[0].u_du/misalign_e1_o g_du[1].u_du/misalign_e1_o} {u_flow/req_ok_e1_o}}
+  } {
+    set through {}
+    set found 1
+    foreach group $groups {
+      set pins [unit_pins $cells $group]
+      if {[llength $pins] == 0} {
+        set found 0
+      }
+      lappend through -through $pins
+    }
+    set ends {}
+    if {$found} {
+      set ends [find_timing_paths {*}$through -path_delay max -group_path_count 1 \
+        -endpoint_path_count 1]
+    }
+    if {[llength $ends] == 0} {
+      puts $stream "$name\t-"
+      continue
+    }
+    set path [lindex $ends 0]
+    set points {}
+    foreach point [get_property $path points] {
+      lappend points [$point pin]
+    }
+    puts $stream [join [list $name [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]] \
+      [join [path_units $units $points] " "]] "\t"]
+    report_checks {*}$through -path_delay max -fields {fanout cap slew} -digits 1 \
+      > $out/sta_crossing_$name.txt
+  }
+  close $stream
 }
 TCL
 
@@ -190,6 +380,15 @@ STA_TOP="$top" STA_LIBS="$wc_libs" STA_NETLIST="$results/1_2_yosys.v" STA_SDC="$
   echo "synth: static timing failed, see $out/sta.log" >&2
   exit 1
 }
+
+# port-to-port paths of every unit, for syn/budget.py
+if [ "$top" = eel_core ]; then
+  unit_netlist "$results/1_2_yosys.v"
+  if ! run_units pairs; then
+    echo "synth: a unit timing run failed, see $out/pairs" >&2
+    exit 1
+  fi
+fi
 echo "synth: synthesis and timing took $(($(date +%s) - start)) s"
 
 python3 "$root/syn/report.py" "$out" "$top" | tee "$out/summary.txt"
