@@ -309,8 +309,9 @@ slack for each of them.
 
    * - Path
      - Through
-   * - ``select``
-     - ``head_pkt_i`` of ``eel_sched``
+   * - ``grant``
+     - An input of ``eel_sched`` driven by ``eel_fetch``, then an input of
+       ``eel_fetch`` driven by ``eel_sched``
    * - ``enable``
      - ``en_e1_o`` of ``eel_flow``
    * - ``enable_operand``
@@ -486,11 +487,12 @@ selects the ``.new`` source in ``eel_flow``, and not at the operand flops of
 ``eel_regfile``. The request permission is qualified by the misalignment of
 both DUs, and a DU qualifies its misalignment with its own slot enable, so the
 worst path through ``req_ok_e1_o`` runs through the enable of one DU into the
-misalignment of the other and crosses five boundaries. The select path is the
-current form of the grant (``eel_ctl`` configuration, the ``eel_fetch`` head
-packets, the ``eel_sched`` thread select and back), measured as a baseline. It
-is 86.5 ps short of its allowances, and every one of the 71 paths that
-``syn/budget.py`` lists as short runs through ``eel_sched`` or ``eel_fetch``.
+misalignment of the other and crosses five boundaries. The grant path is
+measured in its current form as a baseline. It runs from the scheduling
+configuration in ``eel_ctl`` through the ``eel_fetch`` head packets, the
+``eel_sched`` thread select and back, and is 86.5 ps short of its allowances.
+Every one of the 71 paths that ``syn/budget.py`` lists as short runs through
+``eel_sched`` or ``eel_fetch``.
 
 .. list-table::
    :header-rows: 1
@@ -500,7 +502,7 @@ is 86.5 ps short of its allowances, and every one of the 71 paths that
      - Crossings
      - Allowance (ps)
      - Units in order
-   * - ``select``
+   * - ``grant``
      - 263.5
      - 5
      - 350

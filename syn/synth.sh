@@ -313,9 +313,29 @@ if {$env(STA_TOP) eq "eel_core"} {
   foreach cell [get_cells *] {
     dict set cells [get_full_name $cell] $cell
   }
+  # a pattern is instance/port, or from>to for the inputs of to driven by from
   proc unit_pins {cells patterns} {
     set pins {}
     foreach pattern $patterns {
+      if {[regexp {^(.+)>(.+)$} $pattern -> from to]} {
+        foreach pin [get_pins -of_objects [dict get $cells $to]] {
+          set net [get_nets -of_objects $pin]
+          if {[get_property $pin direction] ne "input" || $net eq ""} {
+            continue
+          }
+          set connected [$net connected_pin_iterator]
+          while {[$connected has_next]} {
+            set other [$connected next]
+            if {[$other is_leaf] && [get_property $other direction] eq "output"
+                && [string first $from/ [get_full_name $other]] == 0} {
+              lappend pins $pin
+              break
+            }
+          }
+          $connected finish
+        }
+        continue
+      }
       set slash [string first / $pattern]
       set instance [string range $pattern 0 [expr {$slash - 1}]]
       set port [string range $pattern [expr {$slash + 1}] end]
@@ -332,7 +352,7 @@ if {$env(STA_TOP) eq "eel_core"} {
   # Each path is given by the unit ports it passes, in order.
   set stream [open $out/sta_crossings.tsv w]
   foreach {name groups} {
-    select {{u_sched/head_pkt_i}}
+    grant {{u_fetch>u_sched} {u_sched>u_fetch}}
     enable {{u_flow/en_e1_o}}
     enable_operand {{u_regfile/opnd_o} {u_flow/en_e1_o}}
     request {{u_flow/req_ok_e1_o}}
