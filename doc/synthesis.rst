@@ -677,7 +677,9 @@ SS and FF libraries), and the flow repairs setup and hold against both, aiming
 detailed routing and the extracted parasitics take some slack back after the
 last repair. The ports take the unit budgets of ``syn/budgets.tcl``, and
 reset is timed, so recovery and removal are checked once the reset net has
-been buffered in placement.
+been buffered in placement. The flow copies the constraints only when it
+synthesizes a unit, so ``syn/config.mk`` makes a newer budget table start the
+unit's layout again from synthesis.
 
 The clock uncertainty keeps its skew estimate until the clock tree is built.
 ``syn/post_cts.tcl``, which the flow runs at the end of clock tree synthesis

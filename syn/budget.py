@@ -100,7 +100,7 @@ class Design:
             fail(f"{path} is missing")
         for line in path.read_text().splitlines():
             fields = line.split("\t")
-            if len(fields) != 10:
+            if len(fields) != 9:
                 fail(f"unparsed line in {path.name}: {line}")
             pin, direction, driver, kind = fields[:4]
             match = re.fullmatch(r"(.+)/([A-Za-z0-9_]+)(?:\[(\d+)\])?", pin)
@@ -123,8 +123,7 @@ class Design:
                 net.core_output = True
             if fields[4] != "-":
                 timing = tuple(number(field) for field in fields[4:])
-                net.timing = dict(zip(("arrival", "slack", "early", "hold", "external", "before"),
-                                      timing))
+                net.timing = dict(zip(("arrival", "slack", "early", "hold", "before"), timing))
                 if math.isinf(net.timing["slack"]):
                     net.timing = None
             if direction == "input":

@@ -65,6 +65,11 @@ export HOLD_SLACK_MARGIN = 20
 
 # the skew estimate of the clock uncertainty ends with clock tree synthesis
 export POST_CTS_TCL = $(EEL_ROOT)/syn/post_cts.tcl
+
+# The flow copies the constraints when it synthesizes the unit and does not
+# see the budget table, so a new table starts the unit again from synthesis.
+$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)/$(or $(FLOW_VARIANT),base)/clock_period.txt: \
+  $(EEL_ROOT)/syn/budgets.tcl
 endif
 
 # floorplan and placement

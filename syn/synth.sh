@@ -256,20 +256,14 @@ proc write_boundary {file} {
         set kind "$kind core_output"
         unset output
       }
-      set timing {- - - - - -}
+      set timing {- - - - -}
       if {$driver ne "" && $kind ne "port"} {
         set vertex [lindex [$driver vertices] 0]
         set late [sta::vertex_worst_arrival_path $vertex max]
         set times [pin_timing $driver]
         if {$late ne "" && $late ne "NULL" && [llength $times]} {
-          # the input delay of a path that starts at a core input is kept apart
-          set start [$late start_path]
-          set external 0
-          if {[string first / [get_full_name [$start pin]]] < 0} {
-            set external [expr {[$start arrival] * 1e12}]
-          }
           set before [expr {[llength [path_units $units [$late pins]]] - 1}]
-          set timing [concat $times [list $external $before]]
+          set timing [concat $times [list $before]]
         }
       }
       set driver_name [expr {$driver eq "" ? "-" : [get_full_name $driver]}]
