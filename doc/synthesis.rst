@@ -545,6 +545,16 @@ hold buffers. The check therefore fails on them. The pass-through limit from
 ``cmp_e1_i[22]`` to ``en_e1_o[3]`` of ``eel_flow``, the path that missed in
 layout, leaves the logic 436 ps.
 
+``make synth-unit`` synthesizes a unit alone and times it with the same
+budgets. ``eel_sched`` misses there by 39.8 ps on 34 outputs (from
+``head_pkt_i`` to ``vec_issue_o``) and ``eel_flow`` by 46.2 ps on 4 flops
+(from ``vec_issue_i`` to ``fast_q``), both on the grant path, which is short
+of its allowances. The unit synthesized alone is slower on that path than
+the same unit in the core netlist (918 ps against 810 ps from
+``head_pkt_i[1443]`` to ``vec_issue_o[17]`` of ``eel_sched``). In that run
+every output of ``eel_flow``, the slot enables included, keeps at least
+206.9 ps of slack, and every E1 flop 328.0 ps.
+
 .. list-table::
    :header-rows: 1
 
