@@ -196,6 +196,16 @@ trace bits with ``TRACE`` at 0 and the upper halves of the DU base lanes), so
 the paths from or to it are false paths. The other bits each have their own
 pair of delays.
 
+In the core one balanced clock tree reaches every flop, so the two ends of a
+path between units see the same insertion delay, and budgets taken with an
+ideal clock hold. A unit laid out alone builds a tree of its own. In layout
+(``EEL_LAYOUT``) its port delays are therefore given with ``-reference_pin``
+at the clock pin of one of its flops, the first by name, so that at every
+corner the port is timed against the clock as it reaches the unit's flops.
+Before the tree is built the clock is ideal and the reference changes
+nothing. The unit's own clock skew, 25 ps or less in the units laid out, is
+the error of this model.
+
 ``syn/budget.py`` reads the written table back and fails when:
 
 * a port bit of a budgeted instance has no delay pair, or more than one,
