@@ -118,6 +118,7 @@ module eel_sched
   thread_vec_t                    vec_sel;
   thread_vec_t                    vec_early;
   thread_vec_t                    vec_owed;
+  thread_vec_t                    entry_hold;
   logic                           marker_slot;
   tid_t                           marker_tid;
   logic                           dbg_slot;
@@ -230,6 +231,7 @@ module eel_sched
     .hold_i       (hold),
     .woken_i      (woken),
     .replay_i     (replay),
+    .entry_hold_i (entry_hold),
     .slot_taken_i (write_slot || op_slot),
     .write_issue_i(write_slot),
     .write_tid_i  (write_tid),
@@ -299,6 +301,7 @@ module eel_sched
     .vec_sel_o    (vec_sel),
     .vec_early_o  (vec_early),
     .vec_owed_o   (vec_owed),
+    .entry_hold_o (entry_hold),
     .irq_park_o   (irq_park_o),
     .marker_slot_o(marker_slot),
     .marker_tid_o (marker_tid),

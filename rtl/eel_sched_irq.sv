@@ -49,6 +49,7 @@ module eel_sched_irq
   output logic     [MaxThreads-1:0] vec_sel_o,
   output logic     [MaxThreads-1:0] vec_early_o,
   output logic     [MaxThreads-1:0] vec_owed_o,
+  output logic     [MaxThreads-1:0] entry_hold_o,
   output irq_req_t [MaxThreads-1:0] irq_park_o,
   output logic                      marker_slot_o,
   output tid_t                      marker_tid_o,
@@ -130,12 +131,14 @@ module eel_sched_irq
   always_comb begin
     logic resv_turn;
     logic resv_next;
+    logic resv_due;
 
     resv_turn = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == turn_i;
     resv_next = sched_cfg_i.resv_en && sched_cfg_i.resv_tid + tid_t'(1) == turn_i;
+    resv_due = sched_cfg_i.resv_en && irq_cand[sched_cfg_i.resv_tid] && (resv_turn || resv_next);
     marker_slot = 1'b0;
     marker_tid = '0;
-    if (sched_cfg_i.resv_en && irq_cand[sched_cfg_i.resv_tid] && (resv_turn || resv_next)) begin
+    if (resv_due) begin
       marker_slot = 1'b1;
       marker_tid = sched_cfg_i.resv_tid;
     end else if (!resv_turn) begin
@@ -150,10 +153,25 @@ module eel_sched_irq
       marker_slot = 1'b0;
     end
 
+    // a debug access waits for the next turn rather than delay the reserved entry
     dbg_slot = dbg_i.valid && !dbg_sent_q && dbg_i.tid == turn_i &&
-               state_i[turn_i] == TS_HALTED && exists[turn_i];
+               state_i[turn_i] == TS_HALTED && exists[turn_i] && !resv_due;
 
     op_slot = !write_slot_i && (dbg_slot || marker_slot);
+  end
+
+  // first passes held for the reserved entry
+  // Only the thread whose turn follows the reserved one is held. Its write
+  // pass would land in the one foreign turn that the reserved micro-op can
+  // use, and a write pass is placed without a ready check.
+  always_comb begin
+    tid_t resv;
+    tid_t next;
+
+    resv = sched_cfg_i.resv_tid;
+    next = resv + tid_t'(1);
+    entry_hold_o = '0;
+    entry_hold_o[next] = sched_cfg_i.resv_en && irq_pend[resv] && !irq_live[resv];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

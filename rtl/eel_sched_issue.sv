@@ -21,6 +21,7 @@ module eel_sched_issue
   input logic [MaxThreads-1:0] hold_i,
   input logic [MaxThreads-1:0] woken_i,
   input logic [MaxThreads-1:0] replay_i,
+  input logic [MaxThreads-1:0] entry_hold_i,
   input logic                  slot_taken_i,
   input logic                  write_issue_i,
   input tid_t                  write_tid_i,
@@ -140,7 +141,7 @@ module eel_sched_issue
       others[t] = 1'b0;
       memop_head[t] = head_sum_i[t].has_memop;
       memop_hold[t] = memop_head[t] &&
-                      ((!replay_i[t] && |others) || after_write_q[t]) &&
+                      ((!replay_i[t] && |others) || after_write_q[t] || entry_hold_i[t]) &&
                       !(sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t));
     end
   end
