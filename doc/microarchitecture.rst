@@ -188,6 +188,18 @@ and E2, which ``eel_sched`` keeps:
 * After a packet with ``is_wait`` the thread issues nothing until the decision
   on that packet has been seen.
 
+A memop first pass of the thread whose turn follows the reserved thread's turn
+is held while the reserved thread has an interrupt request that it can take
+and its entry micro-op has not yet issued (``entry_hold`` of
+``eel_sched_irq``). A write pass takes its turn without a ready check, and the
+write pass of that thread would fall in the only foreign turn that the
+reserved micro-op can use. The hold is formed from the routed request of
+``eel_ctl`` and the stage registers, so it adds one gate to the memop hold on
+the S path. It ends when the micro-op issues, which depends only on packets of
+the reserved thread, so it never waits on the held thread and cannot deadlock
+with the memop starvation hold. In dynamic mode another thread can take the
+held turn.
+
 Thread states are HALTED, RUNNING, WAITING and PARKED. ``wdec_q_o.park`` parks
 the thread in W+1, and its wake, recorded for that packet from the cycle its
 requests left in E2, makes it RUNNING again. A younger packet's request never
@@ -830,9 +842,11 @@ then holds the thread's issue and sends an entry micro-op
 decoder places in ``uop[0].imm[4:0]``) down the pipe behind the thread's older
 packets. The micro-op takes a turn of any thread but the reserved one, and
 the reserved thread sends it only in its own turn or the turn after. It waits
-while a memop first pass still owes its write micro-op. A parked thread, or a
-woken thread whose replay has not issued, is abandoned with ``abandon_o`` when
-the micro-op is sent.
+while a memop first pass still owes its write micro-op. A debug micro-op does
+not take the turn after the reserved thread's turn while the reserved
+micro-op is due, and waits for a later turn of its thread. A parked thread, or
+a woken thread whose replay has not issued, is abandoned with ``abandon_o``
+when the micro-op is sent.
 
 ``eel_flow`` takes the entry when the micro-op reaches W, unless STATUS.IE is
 clear by then, and writes the trace record of the interrupt in that W slot. An
@@ -909,22 +923,72 @@ is ready, without a second micro-op.
    * - 1
      - Request routed and registered
    * - 2
-     - Issue stops
-   * - 2 to 6
-     - Entry micro-op sent in the thread's own turn or the next one, after a
-       memop write pass
-   * - 6 at the latest
-     - Last older packet that can park or fault passes W
-   * - 7 at the latest
+     - Issue stops, and the next thread's memop first passes are held
+   * - p or p+1
+     - Entry micro-op sent
+   * - p+1 at the latest
+     - Last older packet passes W
+   * - p+2 at the latest
      - Its registered decision is seen
-   * - 5 to 9
-     - Handler packet issues from the vector buffer in the next own turn
+   * - p+4
+     - Handler packet issues from the vector buffer
 
-A micro-op that is removed by an older packet's redirect is sent again, which
-adds up to four cycles. A packet of the reserved thread that parks was issued
-in an own turn no later than cycle 1, so it passes W by cycle 6, its decision
-is seen at 7, and the next own turn falls in cycle 9 at the latest. ``IrqLatency`` in ``eel_sched`` checks
-the 12-cycle bound.
+Here p is the thread's first own turn at or after cycle 2, so p is 2 to 5 and
+the handler issues 6 to 9 cycles after the line. The last older packet was
+issued in the own turn p-4, no later than cycle 1, so it passes W at p+1 and
+its decision is seen at p+2, before the next own turn. A packet that parks
+there takes the entry in its own W, and the handler packet issues at p+4
+without a micro-op.
+
+Turn p can be lost only to the thread's own write pass, from a first pass at
+p-4. Turn p+1 can be lost only to the write pass of the next thread, from a
+first pass in that thread's turn p-3, because a write pass lands in the turn
+of its own thread. The hold stops that first pass from cycle 2 on, so both
+turns are lost only when p-3 is cycle 0 or 1. The micro-op is then sent at
+p+4, the handler packet issues at p+8, and the worst case is p = 4. Threads 0
+and 1 are shown with thread 0 reserved. The mode does not change the case,
+because the reserved thread, memop first passes and write passes all use only
+their own turns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Thread 0 (reserved)
+     - Thread 1
+   * - 0
+     - Line rises. A memop first pass issues in the own turn.
+     -
+   * - 1
+     - Request routed
+     - A memop first pass issues before the request is seen
+   * - 2
+     - Issue stops
+     - Later memop first passes are held
+   * - 4
+     - Own write pass takes the own turn
+     -
+   * - 5
+     - First pass passes W. The micro-op is due, but the turn is taken.
+     - Write pass takes the own turn
+   * - 6
+     - Decision on the first pass seen
+     -
+   * - 8
+     - Entry micro-op sent in the own turn
+     -
+   * - 9
+     -
+     - Hold released, turn free
+   * - 12
+     - Handler packet issues with the micro-op in E3
+     -
+
+The worst case is therefore 12 cycles, which meets the 12-cycle target with no
+margin. Without the hold, a first pass of thread 1 at cycle 2 (p = 5) would
+move the handler to cycle 13. A micro-op that is removed by an older packet's
+redirect is sent again, which adds up to four cycles. ``IrqLatency`` in
+``eel_sched`` checks the 12-cycle bound in every simulation.
 
 A debug access of a halted thread is a micro-op with ``ppkt_t.header.dbg`` set,
 which ``eel_sched`` grants in the thread's turn from ``dbg_req_o`` of
