@@ -988,7 +988,7 @@ The worst case is therefore 12 cycles, which meets the 12-cycle target with no
 margin. Without the hold, a first pass of thread 1 at cycle 2 (p = 5) would
 move the handler to cycle 13. A micro-op that is removed by an older packet's
 redirect is sent again, which adds up to four cycles. ``IrqLatency`` in
-``eel_sched`` checks the 12-cycle bound in every simulation.
+``eel_sched`` checks the 12-cycle bound.
 
 A debug access of a halted thread is a micro-op with ``ppkt_t.header.dbg`` set,
 which ``eel_sched`` grants in the thread's turn from ``dbg_req_o`` of
