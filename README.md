@@ -122,7 +122,7 @@ then run 100,000 cycles one after the other.
 | ALU32 in every slot; SIMD, multiplies, dot product, sliding-window FIR, complex multiply, LMS multiply-accumulate, SAD, ACS with HIST in X0 and X1 | `eel_xu`, `eel_alu32` | `alu32`, `xu`, `c_acs_x0`, the six kernels `k_*` |
 | Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*`, `c_fault_entry_clear`, `c_replay_other_thread` |
 | Conditions and one-level `.new` predicates, branches, compare-and-jump, two loop levels, precise exceptions, trap and rte, wait, commit trace (with `TRACE` set) | `eel_flow` | `pred_new`, `c_new_disabled_producer`, `c_pred_new_disabled`, `flow`, `c_loop_end_branch`, `trap`, `misalign`, `data_error`, `c_error_beats_retry` |
-| Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel` and `i_irq_wake_pulse` included), `i_grant_vector_evb`, `i_grant_vector_axi`, `i_grant_vector_writepass`, `i_grant_vector_loop`, `i_grant_entry_memop`, `i_grant_vector_memop` (fails, see `dv/tests/known_issues.txt`), `a_irq_route`, `a_irq_route_busy` |
+| Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel` and `i_irq_wake_pulse` included), `i_grant_vector_evb`, `i_grant_vector_axi`, `i_grant_vector_writepass`, `i_grant_vector_loop`, `i_grant_entry_memop`, `i_grant_vector_memop`, `a_irq_route`, `a_irq_route_busy` |
 | AXI4-Lite control port: thread start, halt, resume, step, debug window, performance counters, one read and one write at a time | `eel_ctl` | `a_step`, `a_resume`, `a_debug_regs`, `a_debug_sched`, `a_grant_debug_memop`, `a_perf_clear`, halt and mode-change runs, second-transfer runs of the `a_` cases, error responses and every performance counter in every run |
 
 Every program runs in interleaved and dynamic mode, with and without injected
@@ -142,7 +142,7 @@ against the ISS modelling two threads.
 | MAC utilization, four threads running a 16-bit FIR (32 taps, 256 outputs each) with TCM hits | at least 90% of 8 MACs per cycle | 93.7%, with no bank-conflict retry | `make measure` (`k_fir`, interleaved) |
 | Dynamic-mode speedup, one thread running dependent ALU32 packets | at least 1.8 | 2.00 | `make measure` (`m_dyn_chain`) |
 | Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
-| Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); 13 cycles in `i_grant_vector_memop`, a known issue | `make measure` (`i_irq_latency`), `make test` |
+| Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); 12 cycles by the worst case worked out in `doc/microarchitecture.rst` (Interrupts) | `make measure` (`i_irq_latency`) |
 | Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +72.6 ps, no failing endpoint, no input-to-output path | `make synth` |
 | Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | met by `eel_du`, `eel_ctl` and `eel_xu`; `eel_flow` routed with no DRC violation but misses setup at WC by 39.7 ps; `eel_sched` misses setup at WC by 138.2 ps (earlier port timing); `eel_regfile` and `eel_fetch` taken to global routing only, `eel_fetch` missing hold by 20.2 ps there | `make pnr` |
 | Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` and `k_sad` pass in both modes, three of the four runs with data and fetch retries, every control output known after reset | `make gatesim` |
@@ -188,15 +188,6 @@ unit, which the layout item below does not meet.
   20.2 ps at BC on paths through its R-stage decode. Their detailed routing
   did not fit in the time available: `eel_regfile` reached 10% of the
   router's first pass in ten minutes on four threads, using 9.5 GB.
-- The interrupt latency of the reserved thread reaches 13 cycles against the
-  bound of 12 in `i_grant_vector_memop` (listed in
-  `dv/tests/known_issues.txt`, so its two failing runs do not fail `make
-  test`). The reserved thread issues a memop in the cycle after its line rises,
-  and the turn after its own write pass, in which its entry micro-op is due, is
-  taken by the memop write pass of the next thread, so the micro-op and the
-  handler packet each slip by one turn. The `IrqLatency` assertion stops the
-  two runs without injection. `i_irq_latency`, which `make measure` reports,
-  does not run memops in the other threads.
 - A unit's port budgets are taken bit by bit from the worst path through each
   bit, so a path through a unit between two ports whose worst paths differ is
   not bounded by them (`doc/synthesis.rst`, Unit port budgets). This is the
