@@ -7,19 +7,27 @@ load/store slots (D0, D1). Threads share one six-stage pipeline in interleaved
 or dynamic mode, and one thread can be reserved for real-time work. The RTL is
 SystemVerilog for ASAP7 at 400 MHz.
 
+Each thread's queue of pre-decoded packets sits in `eel_fetch`, which sends
+`eel_sched` only their scheduling summaries. `eel_sched` returns a one-hot
+grant in S, and `eel_fetch` moves the granted queue head, the reserved
+thread's interrupt-vector packet or a micro-op into its R register.
+
 ```
                fetch port (128 b)                     AXI4-Lite   irq[31:0]
                       |                                    |          |
-               +-------------+    head packets      +----------------------+
-               |  eel_fetch  |--------------------->|       eel_ctl        |
-               | queues,     |          |           | control, counters,   |
-               | decode      |          v           | interrupt registers  |
-               +-------------+   +-------------+    +----------------------+
-                      ^          |  eel_sched  |<-------------+
-             redirect |          | turns, SB,  |<---- data wake
-                      |          | park, wake  |
-                      |          +-------------+
-                      |                 | S -> R
+               +-------------+   debug and entry    +----------------------+
+               |  eel_fetch  |<---------------------|       eel_ctl        |
+               | queues,     |   requests           | control, counters,   |
+               | S select,   |                      | interrupt registers  |
+               | R register, |   summaries, ready   +----------------------+
+               | R decode    |------------+                   |
+               +-------------+            v                   |
+                  ^     |  ^  grant  +-------------+          |
+                  |     |  +---------|  eel_sched  |<---------+
+         redirect |     |            | turns, SB,  |<---- data wake
+                  |     |            | park, wake  |
+                  |     | R packet   +-------------+
+                  |     v                   | stage valids
                +-------------+   +--------------------------------------+
                |  eel_flow   |<->|              eel_regfile             |
                | predicates, |   | 4 x 32 x 32 b, pairs, P0-P3, M, CS,  |
@@ -116,7 +124,7 @@ then run 100,000 cycles one after the other.
 | Feature | Unit | Top-level test |
 |---|---|---|
 | Packets of one to four words, duplex subinstructions, right-aligned slot rule, every illegal-packet rule (a predicate writer conditional on a `.new` predicate included) | `eel_fetch` | `duplex`, `illegal`, `c_base_dest_illegal`, `c_new_chain_illegal`, `c_implicit_write_illegal`, random programs |
-| Per-thread queues of pre-decoded packets with retry and error handling, opcode decode in R, loop back-edge prediction, loop-0 buffer, loop start lines, fair fetch and decode arbitration | `eel_fetch` | `hwloop`, `loop_threads`, `c_loop_lines`, `fetch_error`; line refetches in the fetch unit tests `loop`, `longloop` and `looperr`; fairness by the assertions `FeFetchFair` and `FeDecodeFair` in every run (`m_fetch_fair` only reports the waits) |
+| Per-thread queues of pre-decoded packets with retry and error handling, the S select and R register behind the grant of `eel_sched`, opcode decode in R, loop back-edge prediction, loop-0 buffer, loop start lines, fair fetch and decode arbitration | `eel_fetch` | `hwloop`, `loop_threads`, `c_loop_lines`, `fetch_error`; line refetches in the fetch unit tests `loop`, `longloop` and `looperr`; fairness by the assertions `FeFetchFair` and `FeDecodeFair` in every run (`m_fetch_fair` only reports the waits) |
 | Interleaved and dynamic issue, reservation, scoreboard, park and wake on the registered W decision, memop starvation hold | `eel_sched` | every case in both modes, `m_dyn_chain`, `m_resv`, `c_resv_loop_reg`, `c_mode_switch_park`, `c_memop_behind_fault`, `c_memop_two_loops`, `c_grant_redirect`, `c_grant_mode_switch` |
 | 4 x 32 x 32-bit registers with pairs, P0 to P3, M0, M1, CS0, CS1, USR, HIST, bypass and atomic commit | `eel_regfile` | every case |
 | ALU32 in every slot; SIMD, multiplies, dot product, sliding-window FIR, complex multiply, LMS multiply-accumulate, SAD, ACS with HIST in X0 and X1 | `eel_xu`, `eel_alu32` | `alu32`, `xu`, `c_acs_x0`, the six kernels `k_*` |
