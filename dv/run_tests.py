@@ -161,8 +161,9 @@ TWO_THREAD_RESV_RUNS = [Run(0, 33, 10, 10, 2, inject_threads=0x1),
 TWO_THREAD_SUFFIX = "@t2"
 
 # soak programs: the shape of a program follows from its seed, so a seed on the command line
-# is enough to repeat it
+# is enough to repeat it. Rows 8 to 15 add the later shapes to rows 0 to 7.
 ALL_SHAPES = ("--memops", "--vector", "--loops", "--addressing")
+LATER_SHAPES = ("--shared", "--duplex", "--brev", "--calls")
 SOAK_SHAPES = [
     (),
     ("--memops", "--vector"),
@@ -172,8 +173,19 @@ SOAK_SHAPES = [
     ("--threads", "1") + ALL_SHAPES + ("--irq", "--packets", "200"),
     ("--threads", "3", "--memops", "--loops", "--packets", "100"),
     ("--vector", "--addressing", "--packets", "100"),
+    LATER_SHAPES,
+    ("--memops", "--vector", "--shared", "--duplex"),
+    ("--loops", "--addressing", "--irq", "--brev", "--calls"),
+    ALL_SHAPES + ("--irq", "--packets", "150") + LATER_SHAPES,
+    ("--threads", "2") + ALL_SHAPES + ("--packets", "150", "--shared", "--calls"),
+    ("--threads", "1") + ALL_SHAPES + ("--irq", "--packets", "200", "--duplex", "--brev",
+                                       "--calls"),
+    ("--threads", "3", "--memops", "--loops", "--packets", "100", "--shared", "--duplex"),
+    ("--vector", "--addressing", "--packets", "100", "--duplex", "--brev", "--calls"),
 ]
+MEMOP_SHAPES = ("--memops", "--shared")
 SOAK_PREFIX = "soak_"
+GENERATED_PREFIXES = ("rand_", SOAK_PREFIX)
 
 UNIT_SEEDS_QUICK = [1]
 UNIT_SEEDS_FULL = [1, 2, 3]
@@ -348,6 +360,14 @@ def mask_stores(threads, masked, registers=()):
         return match.group(0)
 
     return {tid: [STORE_RE.sub(replace, row) for row in rows] for tid, rows in threads.items()}
+
+
+# a generated program must stay legal, and the plain ISS run takes no interrupt
+def generated_exceptions(log_text):
+    rows = [row for row in log_text.splitlines() if re.match(r"T\d [0-9a-f]{8} X ", row)]
+    if not rows:
+        return []
+    return [f"the generated program took {len(rows)} exceptions on the ISS, first '{rows[0]}'"]
 
 
 def compare_logs(reference, candidate, reference_name, candidate_name):
@@ -953,6 +973,10 @@ def run_case(job, runs, tb_bin, iss_bin):
     problems = unparsed_lines(iss_log_text, "ISS")
     if problems:
         return [(name, "iss", False, problems[0])], []
+    if name.startswith(GENERATED_PREFIXES):
+        problems = generated_exceptions(iss_log_text)
+        if problems:
+            return [(name, "iss", False, problems[0])], []
     if config.get("check"):
         problems = kernel_check(iss_log, image)
         results.append((name, f"iss check={config['check']}", not problems,
@@ -1409,7 +1433,7 @@ def soak_runs(seed):
     for extra in (("+ctl=halt",), ("+ctl=sched",), ("+axi_overlap=50",)):
         runs.append(Run(rng.randint(0, 1), tb_seed(), **injection(), extra=extra))
     runs.append(Run(rng.randint(0, 1), tb_seed(), **injection(), reset_at=rng.randint(20, 80)))
-    if "--memops" in soak_shape(seed):
+    if any(item in MEMOP_SHAPES for item in soak_shape(seed)):
         runs.append(Run(rng.randint(0, 1), tb_seed(), **injection(), reset_at=rng.randint(1, 40),
                         extra=LOCK_RESET_EXTRA))
     return runs

@@ -34,14 +34,44 @@ COUNT_OUTER = 19
 HANDLER_CAUSE = 22
 HANDLER_COUNT = 23
 
+# registers of the later shapes, never written by the packets above either
+DUPLEX_POINTER = 0
+SHARED_OPERAND = 24
+SHARED_POINTER = 25
+BREV_POINTER = 26
+CALL_TARGET = 27
+MODIFIER_SAVE = 28
+STACK = 29
+LINK_SAVE = 30
+LINK = 31
+
 CODE_STRIDE = 0x800
 WIDE_CODE_STRIDE = 0x2000
 # vector base of each thread near the end of its code space, 128-byte aligned
 VECTOR_OFFSET = 0x1F00
 IRQ_VECTOR = 0x60
 IRQ_LINES = 32
-SHAPES = ("memops", "vector", "loops", "addressing", "irq")
-PACKET_SHAPES = ("memops", "vector", "loops", "addressing")
+SHAPES = ("memops", "vector", "loops", "addressing", "irq", "shared", "duplex", "brev", "calls")
+PACKET_SHAPES = ("memops", "vector", "loops", "addressing", "shared", "duplex", "brev", "calls")
+
+# words that the memops of every thread share, one op class per word so that the final value
+# does not depend on the order of the threads
+SHARED_REGION = 0xD000
+SHARED_SLOTS = 16
+SHARED_KINDS = ["add", "add", "add", "or", "and"]
+MEMOP_NAMES = {1: "memb", 2: "memh", 4: "memw"}
+
+# bit-reversed buffers at the 64 KB-aligned bases that bitrev needs, one block per thread
+BREV_TCM = 0x0000_0000
+BREV_L2 = 0x1000_0000
+BREV_STRIDE = 0x1_0000
+
+# link words of the subroutines, beyond the reach of the memops through R16
+STACK_OFFSET = 0x200
+CALL_LEVELS = 3
+
+# destinations that a three-bit duplex register field can name
+DUPLEX_NARROW = [reg for reg in DATA_REGS if reg < 8]
 
 MEMOP_SIZES = [("memb", 1), ("memh", 2), ("memw", 4)]
 MEMOP_OPS = ["add", "sub", "and", "or"]
@@ -70,6 +100,9 @@ class Generator:
         self.label_count = 0
         self.shapes = set(shapes)
         self.touch = touch
+        self.shared_words = []
+        self.shared_operand = {}
+        self.subroutines = {}
 
     def label(self, tid):
         self.label_count += 1
@@ -266,6 +299,258 @@ class Generator:
         rng.shuffle(items)
         return "{ " + " ; ".join(items) + " }"
 
+    # memops of every thread on the shared words, whose final values the model keeps
+    def pick_shared(self):
+        rng = self.rng
+        slots = sorted(rng.sample(range(SHARED_SLOTS), rng.randint(3, 6)))
+        return [{"address": SHARED_REGION + 4 * slot, "size": rng.choice([1, 2, 4]),
+                 "kind": rng.choice(SHARED_KINDS), "value": 0} for slot in slots]
+
+    def shared_packet(self, tid, times):
+        rng = self.rng
+        word = rng.choice(self.shared_words)
+        size = word["size"]
+        address = word["address"] + rng.randrange(0, 4, size)
+        op = rng.choice(["add", "sub"]) if word["kind"] == "add" else word["kind"]
+        if rng.random() < 0.5:
+            operand, value = f"r{SHARED_OPERAND}", self.shared_operand[tid]
+        else:
+            value = rng.randint(0, 31)
+            operand = str(value)
+
+        shift = 8 * (address - word["address"])
+        mask = (1 << 8 * size) - 1
+        lane = (word["value"] >> shift) & mask
+        for _ in range(times):
+            lane = {"add": lane + value, "sub": lane - value, "and": lane & value,
+                    "or": lane | value}[op] & mask
+        word["value"] = word["value"] & ~(mask << shift) | lane << shift
+
+        items = [f"{MEMOP_NAMES[size]}.{op} [r{SHARED_POINTER}+{address - SHARED_REGION}], "
+                 f"{operand}"]
+        if rng.random() < 0.4:
+            items.append(self.alu(rng.choice(DATA_REGS)))
+        rng.shuffle(items)
+        return "{ " + " ; ".join(items) + " }"
+
+    # only at the top level of a thread, where the generator knows how often a packet runs
+    def shared_block(self, tid, lines):
+        rng = self.rng
+        if rng.random() < 0.3:
+            times = rng.randint(2, 4)
+            body = self.label(tid)
+            lines.append(f"  loop0 {body}, {times}")
+            lines.append(f"{body}:")
+            for _ in range(rng.randint(1, 2)):
+                lines.append("  " + self.shared_packet(tid, times))
+            lines[-1] += " :endloop0"
+            return 3
+        lines.append("  " + self.shared_packet(tid, 1))
+        return 1
+
+    # one duplex subinstruction whose destination is not in written
+    def duplex_half(self, written):
+        rng = self.rng
+        kind = rng.choice(["load", "store", "byte", "addi", "tfr", "movi"])
+        base = 1 if rng.random() < 0.8 else 2
+        narrow = [reg for reg in DUPLEX_NARROW if reg not in written]
+        if kind in ("load", "byte", "addi") and narrow:
+            dest = rng.choice(narrow)
+            written.add(dest)
+            if kind == "load":
+                return f"memw r{dest}, [r{base}+{rng.randrange(0, 128, 4)}]"
+            if kind == "byte":
+                return f"memub r{dest}, [r{base}+{rng.randrange(0, 32)}]"
+            return f"addi r{dest}, r{dest}, {rng.randint(-128, 127)}"
+        if kind == "store":
+            return f"memw [r{base}+{rng.randrange(0, 128, 4)}], r{rng.randrange(0, 8)}"
+        dest = self.free_single(written)
+        if kind == "tfr":
+            return f"tfr r{dest}, r{rng.randrange(0, 16)}"
+        return f"movi r{dest}, {rng.randint(-64, 63)}"
+
+    def duplex_extras(self, written):
+        rng = self.rng
+        items = []
+        for _ in range(rng.choice([0, 0, 1, 2])):
+            if "vector" in self.shapes and rng.random() < 0.4:
+                items.append(self.xu_op(written))
+            else:
+                items.append(self.alu(self.free_single(written)))
+        return items
+
+    def duplex_packet(self):
+        written = set()
+        halves = [self.duplex_half(written), self.duplex_half(written)]
+        items = self.duplex_extras(written) + [f"dx({halves[0]} | {halves[1]})"]
+        return "{ " + " ; ".join(items) + " }" if len(items) > 1 else items[0]
+
+    # doubleword post-increments through R0, which the block sets first so that it stays in
+    # the thread's own bytes
+    def duplex_block(self, tid, lines, level=0):
+        rng = self.rng
+        region = (TCM_REGION + tid * TCM_STRIDE if rng.random() < 0.7
+                  else L2_REGION + tid * L2_STRIDE)
+        position = rng.randrange(0, DATA_BYTES - 7, 8)
+        lines.append(f"  li r{DUPLEX_POINTER}, {region + position:#x}")
+        count = rng.randint(1, 3)
+        for _ in range(count):
+            written = {DUPLEX_POINTER}
+            steps = [step for step in range(-16, 16) if 0 <= position + 8 * step <= DATA_BYTES - 8]
+            step = rng.choice(steps)
+            position += 8 * step
+            address = f"[r{DUPLEX_POINTER}++{8 * step}]"
+            if rng.random() < 0.45:
+                pair = rng.randrange(0, 16, 2)
+                access = f"memd {address}, r{pair}"
+            else:
+                pair = self.free_pair(written)
+                access = f"memd r{pair}, {address}"
+            halves = [access, self.duplex_half(written)]
+            rng.shuffle(halves)
+            items = self.duplex_extras(written) + [f"dx({halves[0]} | {halves[1]})"]
+            lines.append("  { " + " ; ".join(items) + " }")
+        return count + 2
+
+    # bit-reversed order over 2^n elements of 2^k bytes at the thread's own 64 KB block, with
+    # the modifier saved around the block where the circular shape uses it
+    def brev_block(self, tid, lines, level=0, top=False):
+        rng = self.rng
+        shift_k = rng.randint(0, 3)
+        element = 1 << shift_k
+        shift_n = rng.randint(2, 8 - shift_k)
+        elements = 1 << shift_n
+        step = 1 << (16 - shift_n - shift_k)
+        modifier = rng.randint(0, 1)
+        base = (BREV_L2 if rng.random() < 0.3 else BREV_TCM) + tid * BREV_STRIDE
+        count = rng.randint(1, min(elements, 6))
+        start = rng.randrange(0, elements - count + 1)
+        saved = "addressing" in self.shapes
+        emitted = 3
+        if saved:
+            lines.append(f"  tfrrc r{MODIFIER_SAVE}, m{modifier}")
+            emitted += 1
+        lines.append(f"  li r{BREV_POINTER}, {base | start * step:#x}")
+        lines.append(f"  movi r{SCRATCH}, {step}")
+        lines.append(f"  tfrcr m{modifier}, r{SCRATCH}")
+
+        def packet():
+            written = {BREV_POINTER}
+            store = rng.random() < 0.45
+            sizes = [(name, size) for name, size in (STORES if store else LOADS)
+                     if size <= element or size == 8]
+            name, _ = rng.choice(sizes)
+            address = f"[r{BREV_POINTER}++m{modifier}:brev]"
+            if store:
+                items = [f"{name} {address}, r{rng.choice(PAIR_REGS)}"]
+            else:
+                items = [f"{name} r{self.free_pair(written)}, {address}"]
+            if rng.random() < 0.3:
+                items.append(self.access(self.free_pair(written), rng.random() < 0.45,
+                                         1 if rng.random() < 0.85 else 2))
+            if rng.random() < 0.4:
+                items.append(self.alu(self.free_single(written)))
+            rng.shuffle(items)
+            return "{ " + " ; ".join(items) + " }"
+
+        if top and count > 1 and rng.random() < 0.5:
+            body = self.label(tid)
+            lines.append(f"  loop0 {body}, {count}")
+            lines.append(f"{body}:")
+            lines.append(f"  {packet()} :endloop0")
+            emitted += 2
+        else:
+            for _ in range(count):
+                lines.append("  " + packet())
+            emitted += count
+        if saved:
+            lines.append(f"  tfrcr m{modifier}, r{MODIFIER_SAVE}")
+        return emitted
+
+    # subroutines of levels 1 to 3, each calling only deeper ones
+    def plan_calls(self, tid):
+        rng = self.rng
+        self.subroutines[tid] = [(level, f"thread{tid}_level{level}_{index}")
+                                 for level in range(1, CALL_LEVELS + 1)
+                                 for index in range(2 if level == 1 else rng.randint(1, 2))]
+
+    def callees(self, tid, level):
+        return [name for depth, name in self.subroutines.get(tid, []) if depth > level]
+
+    def call_site(self, tid, lines, level=0, target=None, plain=False):
+        rng = self.rng
+        if target is None:
+            target = rng.choice(self.callees(tid, level))
+        emitted = 1
+        if rng.random() < 0.3:
+            lines.append(f"  li r{CALL_TARGET}, {target}")
+            flow = f"callr r{CALL_TARGET}"
+            emitted += 2
+        else:
+            flow = f"call {target}"
+        kind = 0.0 if plain else rng.random()
+        if kind < 0.5:
+            items = [flow]
+            if rng.random() < 0.4:
+                items.append(self.alu(rng.choice(DATA_REGS)))
+        elif kind < 0.8:
+            pred = rng.randint(0, 3)
+            items = [self.producer(pred), f"{self.condition(pred, True)} {flow}"]
+        else:
+            items = [f"{self.condition(rng.randint(0, 3), False)} {flow}"]
+        rng.shuffle(items)
+        lines.append("  { " + " ; ".join(items) + " }")
+        return emitted
+
+    def subroutine(self, tid, level, name, lines):
+        rng = self.rng
+        deeper = self.callees(tid, level)
+        lines.append(f"{name}:")
+        if deeper:
+            if level == 1 and rng.random() < 0.5:
+                save, restore = f"tfr r{LINK_SAVE}, r{LINK}", f"tfr r{LINK}, r{LINK_SAVE}"
+            else:
+                slot = f"[r{STACK}+{4 * level}]"
+                save, restore = f"memw {slot}, r{LINK}", f"memw r{LINK}, {slot}"
+            items = [save]
+            if rng.random() < 0.4:
+                items.append(self.alu(rng.choice(DATA_REGS)))
+            lines.append("  { " + " ; ".join(items) + " }")
+        for _ in range(rng.randint(0 if deeper else 1, 2)):
+            self.body_item(tid, lines, level)
+        if deeper:
+            nearest = [callee for depth, callee in self.subroutines[tid] if depth == level + 1]
+            self.call_site(tid, lines, level, rng.choice(nearest), plain=True)
+            for _ in range(rng.randint(0, 2)):
+                self.body_item(tid, lines, level)
+            lines.append(f"  {restore}")
+        if rng.random() < 0.3:
+            pred = rng.randint(0, 3)
+            lines.append(f"  {{ {self.producer(pred)} ; {self.condition(pred, True)} "
+                         f"jumpr r{LINK} }}")
+            self.body_item(tid, lines, CALL_LEVELS)
+        items = [f"jumpr r{LINK}"]
+        if rng.random() < 0.4:
+            items.append(self.alu(rng.choice(DATA_REGS)))
+        rng.shuffle(items)
+        lines.append("  { " + " ; ".join(items) + " }")
+
+    # a packet or, with the block shapes, a short block that may stand in a loop body or a
+    # subroutine of the given call level
+    def body_item(self, tid, lines, level=0):
+        rng = self.rng
+        blocks = []
+        if "duplex" in self.shapes:
+            blocks.append(self.duplex_block)
+        if "brev" in self.shapes:
+            blocks.append(self.brev_block)
+        if "calls" in self.shapes and self.callees(tid, level):
+            blocks.append(self.call_site)
+        if blocks and rng.random() < 0.25:
+            rng.choice(blocks)(tid, lines, level)
+            return
+        lines.append("  " + self.body_packet())
+
     def body_packet(self):
         kinds = [self.alu_packet, self.predicated_packet, self.memory_packet]
         if "vector" in self.shapes:
@@ -274,6 +559,8 @@ class Generator:
             kinds.append(self.memop_packet)
         if "addressing" in self.shapes:
             kinds.append(self.addressing_packet)
+        if "duplex" in self.shapes:
+            kinds.append(self.duplex_packet)
         return self.rng.choice(kinds)()
 
     def loop_count(self, reg, lines):
@@ -283,9 +570,9 @@ class Generator:
         lines.append(f"  movi r{reg}, {rng.randint(0, 4)}")
         return f"r{reg}"
 
-    def body(self, lines, mark):
+    def body(self, tid, lines, mark):
         for _ in range(self.rng.randint(1, 3)):
-            lines.append("  " + self.body_packet())
+            self.body_item(tid, lines)
         lines[-1] += f" :{mark}"
 
     # a loop counted from a register, or loop 0 inside loop 1
@@ -295,7 +582,7 @@ class Generator:
         if rng.random() < 0.4:
             lines.append(f"  loop0 {inner}, {self.loop_count(COUNT_INNER, lines)}")
             lines.append(f"{inner}:")
-            self.body(lines, "endloop0")
+            self.body(tid, lines, "endloop0")
             return 3
         outer = self.label(tid)
         lines.append(f"  loop1 {outer}, {self.loop_count(COUNT_OUTER, lines)}")
@@ -307,10 +594,10 @@ class Generator:
             lines.append(f"  loop0 {inner}, {count}")
         lines.append(f"{inner}:")
         if rng.random() < 0.4:
-            self.body(lines, "endloop01")
+            self.body(tid, lines, "endloop01")
         else:
-            self.body(lines, "endloop0")
-            self.body(lines, "endloop1")
+            self.body(tid, lines, "endloop0")
+            self.body(tid, lines, "endloop1")
         return 6
 
     def shaped(self, tid, lines):
@@ -318,8 +605,16 @@ class Generator:
         shape = rng.choice(sorted(self.shapes & set(PACKET_SHAPES)))
         if shape == "loops":
             return self.loop_block(tid, lines)
+        if shape == "shared":
+            return self.shared_block(tid, lines)
+        if shape == "brev":
+            return self.brev_block(tid, lines, top=True)
+        if shape == "calls":
+            return self.call_site(tid, lines)
+        if shape == "duplex" and rng.random() < 0.4:
+            return self.duplex_block(tid, lines)
         packet = {"memops": self.memop_packet, "vector": self.xu_packet,
-                  "addressing": self.addressing_packet}[shape]
+                  "addressing": self.addressing_packet, "duplex": self.duplex_packet}[shape]
         lines.append("  " + packet())
         return 1
 
@@ -350,6 +645,14 @@ class Generator:
         if "addressing" in self.shapes:
             self.addressing_setup(tid, lines)
         emitted = 0
+        if "shared" in self.shapes:
+            self.shared_operand[tid] = rng.getrandbits(32)
+            lines.append(f"  li r{SHARED_OPERAND}, {self.shared_operand[tid]:#x}")
+            lines.append(f"  li r{SHARED_POINTER}, {SHARED_REGION:#x}")
+        if "calls" in self.shapes:
+            self.plan_calls(tid)
+            lines.append(f"  li r{STACK}, {TCM_REGION + tid * TCM_STRIDE + STACK_OFFSET:#x}")
+            emitted += self.call_site(tid, lines, target=self.subroutines[tid][0][1], plain=True)
         while emitted < packets:
             if self.shapes & set(PACKET_SHAPES) and rng.random() < 0.35:
                 emitted += self.shaped(tid, lines)
@@ -385,12 +688,14 @@ class Generator:
             lines.append(f"  memw r3, [r{SCRATCH}+0]")
         if "irq" not in self.shapes:
             lines.append("  wait")
+            self.subroutines_of(tid, lines)
             return lines
 
         # an interrupt at the final wait returns to it
         lines.append(f"thread{tid}_done:")
         lines.append("  wait")
         lines.append(f"  jump thread{tid}_done")
+        self.subroutines_of(tid, lines)
         vectors = 0x200 + tid * WIDE_CODE_STRIDE + VECTOR_OFFSET
         lines.append(f".org {vectors:#x}")
         lines.append(f"thread{tid}_vectors:")
@@ -400,6 +705,10 @@ class Generator:
             lines.append(f"  memw.add [r1+{rng.randrange(0, DATA_BYTES, 4)}], r{HANDLER_CAUSE}")
         lines.append("  rte")
         return lines
+
+    def subroutines_of(self, tid, lines):
+        for level, name in self.subroutines.get(tid, []):
+            self.subroutine(tid, level, name, lines)
 
     # one or two pulse trains per thread, on distinct lines
     def irq_config(self, tids):
@@ -424,20 +733,39 @@ class Generator:
         lines.append(".config max_cycles=200000")
         if "irq" in self.shapes:
             lines.append(f".config irq={self.irq_config(tids)}")
+        config_end = len(lines)
         lines.append("")
         lines.append(".data")
         for tid in range(4):
             for base in (TCM_REGION + tid * TCM_STRIDE, L2_REGION + tid * L2_STRIDE):
-                lines.append(f".org {base:#x}")
-                words = [f"{rng.getrandbits(32):#010x}" for _ in range(DATA_BYTES // 4)]
-                for start in range(0, len(words), 8):
-                    lines.append("  .word " + ", ".join(words[start:start + 8]))
+                self.data_words(base, DATA_BYTES, lines)
+        if "shared" in self.shapes:
+            self.shared_words = self.pick_shared()
+            values = self.data_words(SHARED_REGION, 4 * SHARED_SLOTS, lines)
+            for word in self.shared_words:
+                word["value"] = values[(word["address"] - SHARED_REGION) // 4]
+        if "brev" in self.shapes:
+            for tid in tids:
+                for base in (BREV_TCM, BREV_L2):
+                    self.data_words(base + tid * BREV_STRIDE, DATA_BYTES, lines)
         lines.append("")
         lines.append(".text")
         for tid in tids:
             lines.extend(self.thread(tid, packets))
             lines.append("")
+        if self.shared_words:
+            addresses = [f"{word['address']:#x}" for word in self.shared_words]
+            finals = [f"{word['address']:#x}:{word['value']:#010x}" for word in self.shared_words]
+            lines[config_end:config_end] = [f".config mask_store={','.join(addresses)}",
+                                            f".config expect_word={','.join(finals)}"]
         return "\n".join(lines) + "\n"
+
+    def data_words(self, base, size, lines):
+        values = [self.rng.getrandbits(32) for _ in range(size // 4)]
+        lines.append(f".org {base:#x}")
+        for start in range(0, len(values), 8):
+            lines.append("  .word " + ", ".join(f"{value:#010x}" for value in values[start:start + 8]))
+        return values
 
 
 def main():
