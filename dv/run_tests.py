@@ -1450,6 +1450,16 @@ def soak_summary(results, first, count):
     text = (f"SOAK {count} programs, seeds {first} to {first + count - 1}; " + "; ".join(lines)
             + f"; {len(other)} assembly or ISS failures; failing programs: "
             + (" ".join(failing) or "none"))
+    shapes = {}
+    for row in results:
+        match = re.match(rf"{SOAK_PREFIX}(\d+)", row[0])
+        if match:
+            shapes.setdefault(int(match.group(1)) % len(SOAK_SHAPES), []).append(row)
+    for shape, rows in sorted(shapes.items()):
+        runs = [row for row in rows if row[1].startswith("mode=")]
+        passed = sum(1 for row in runs if row[2])
+        text += (f"\nSOAK shape {shape}: {len({row[0] for row in rows})} programs, {len(runs)} runs, "
+                 f"{passed} passed, {len(rows) - passed} failed")
     return text
 
 
