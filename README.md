@@ -64,7 +64,7 @@ make lint test elab formal coverage mutants
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make model` | The Murphi models (needs the Debian package `rumur`), outside CI |
 | `make measure` | Only the measurement runs, printing one `RESULT` line each |
-| `make soak SOAK_FIRST=N SOAK_SEEDS=M` | M random programs from seed N in more shapes (memops, XU operations, nested and register-counted loops, circular addressing, interrupts, one to four threads), each run in both modes with injection, control traffic and resets and compared with the ISS (`dv/tb/README.rst`), outside CI |
+| `make soak SOAK_FIRST=N SOAK_SEEDS=M` | M random programs from seed N in more shapes (memops, memops of several threads on shared words, XU operations, duplex packets, nested and register-counted loops, circular and bit-reversed addressing, calls nested three deep, interrupts, one to four threads), each run in both modes with injection, control traffic and resets and compared with the ISS (`dv/tb/README.rst`), outside CI |
 | `make formal` | SymbiYosys proofs at two threads and eight registers of the reservation bound, the scoreboard and commit atomicity (`doc/formal.rst`) |
 | `make coverage` | Line, branch and cover-point coverage over the unit and top-level tests (`doc/coverage.rst`) |
 | `make mutants` | The mutation table of deliberate test bugs (`doc/mutants.rst`) |
@@ -165,7 +165,7 @@ against the ISS modelling two threads.
 | Line and branch coverage over the unit and top-level tests, with exclusions | lines 100.0% (758), branches 100.0% (842), all 38 test-plan and 12 design cover points hit | `make coverage` (`doc/coverage.rst`) |
 | Mutation table of 30 deliberate test bugs | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` (`doc/mutants.rst`) |
 | Murphi models of the memory protocol and the replay pipeline with the registered W decision | 25 of 25 runs give their expected result | `make model` (`doc/models.rst`) |
-| Random soak over new seeds in eight program shapes, both modes, with injection, control traffic and resets | 1800 programs, 15525 runs, all passed, no mismatch or hang | `make soak` (`dv/tb/README.rst`) |
+| Random soak over new seeds in sixteen program shapes, both modes, with injection, control traffic and resets | 2560 programs, 22240 runs, 22239 passed, 1 failed on the interrupt latency of the reserved thread (13 cycles, `soak_6001722`, reduced to `i_irq_register_jump`) | `make soak SOAK_FIRST=6000000 SOAK_SEEDS=160` in 16 steps (`dv/tb/README.rst`) |
 
 ## Known issues
 
@@ -222,8 +222,6 @@ unit, which the layout item below does not meet.
   gate-level runs in Icarus (`make gatesim`). The gate-level memory model has
   no bank conflicts, L2 misses or locks, and `k_fir` has been run on the
   netlist in one mode only, outside the list of `make gatesim`.
-- The random programs of `make soak` do not yet cover memops of several
-  threads on shared words, duplex packets, bit-reversed addressing or calls.
 - The protocol and replay models leave out parts of the design, which
   `doc/models.rst` lists. `make model` has not been run since the last changes
   of the RTL, which did not touch the modelled protocols.
