@@ -150,7 +150,7 @@ against the ISS modelling two threads.
 | MAC utilization, four threads running a 16-bit FIR (32 taps, 256 outputs each) with TCM hits | at least 90% of 8 MACs per cycle | 93.7%, with no bank-conflict retry | `make measure` (`k_fir`, interleaved) |
 | Dynamic-mode speedup, one thread running dependent ALU32 packets | at least 1.8 | 2.00 | `make measure` (`m_dyn_chain`) |
 | Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
-| Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); 12 cycles by the worst case worked out in `doc/microarchitecture.rst` (Interrupts) | `make measure` (`i_irq_latency`) |
+| Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); missed at 13 cycles in `i_irq_register_jump`, a known issue | `make measure` (`i_irq_latency`), `make test` |
 | Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +72.6 ps, no failing endpoint, no input-to-output path | `make synth` |
 | Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | met by `eel_du`, `eel_ctl` and `eel_xu`; `eel_flow` routed with no DRC violation but misses setup at WC by 39.7 ps; `eel_sched` misses setup at WC by 138.2 ps (earlier port timing); `eel_regfile` and `eel_fetch` taken to global routing only, `eel_fetch` missing hold by 20.2 ps there | `make pnr` |
 | Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` and `k_sad` pass in both modes, three of the four runs with data and fetch retries, every control output known after reset | `make gatesim` |
@@ -196,6 +196,14 @@ unit, which the layout item below does not meet.
   20.2 ps at BC on paths through its R-stage decode. Their detailed routing
   did not fit in the time available: `eel_regfile` reached 10% of the
   router's first pass in ten minutes on four threads, using 9.5 GB.
+- The interrupt latency of the reserved thread reaches 13 cycles against the
+  bound of 12 in `i_irq_register_jump`, found by `make soak` (listed in
+  `dv/tests/known_issues.txt`, so its failing runs do not fail `make test`).
+  The reserved thread takes a register jump (`callr`) in its own turn in the
+  cycle after its line rises, while another thread takes interrupts. The
+  `IrqLatency` assertion stops five of its six runs. The worst case in
+  `doc/microarchitecture.rst` (Interrupts) does not yet cover an entry
+  micro-op removed by an older packet's redirect.
 - A unit's port budgets are taken bit by bit from the worst path through each
   bit, so a path through a unit between two ports whose worst paths differ is
   not bounded by them (`doc/synthesis.rst`, Unit port budgets). This is the
