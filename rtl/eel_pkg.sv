@@ -669,13 +669,15 @@ package eel_pkg;
     reg_ref_t     r;
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // the masks are shifted into place because Icarus takes no variable bit
+    // select of a struct member as a target
     sum = '0;
     r   = dbg_reg(cr, num);
     if (write) begin
-      sum.wr_short[r.id] = r.en;
+      sum.wr_short = reg_mask_t'(r.en) << r.id;
       sum.cr_wr = cr;
     end else begin
-      sum.rd_mask[r.id] = r.en;
+      sum.rd_mask = reg_mask_t'(r.en) << r.id;
       sum.cr_rd = 1'b1;
     end
     sum.has_flow  = cr || !write;
