@@ -9,3 +9,14 @@ if {![regexp -line {^set clk_jitter ([0-9.]+)$} $text -> jitter]} {
 set_clock_uncertainty -setup $jitter [get_clocks clk]
 set_clock_uncertainty -hold 0 [get_clocks clk]
 puts "post_cts: clock uncertainty $jitter ps for setup and 0 ps for hold"
+
+# pass-through limits with the insertion delay of the reference flop
+set_propagated_clock [all_clocks]
+source [file join $::env(EEL_SYN) unit_budget.tcl]
+source [file join $::env(EEL_SYN) budgets.tcl]
+set reference [budget_reference_pin]
+set latency_max [get_property $reference arrival_max_rise]
+set latency_min [get_property $reference arrival_min_rise]
+budget_limits [dict get $budgets [current_design]] $latency_max $latency_min
+puts [format "post_cts: pass-through limits raised by %.1f ps for setup and %.1f ps for hold" \
+  $latency_max $latency_min]
