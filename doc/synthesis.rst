@@ -711,6 +711,19 @@ share the period less the full 50 ps, so after the tree each unit gets back
 the 30 ps of the estimate against its own skew, which the propagated clock
 now times.
 
+With a propagated clock OpenSTA adds the insertion delay of the reference
+flop to the arrival at every input, but a ``set_max_delay`` or
+``set_min_delay`` gets no clock latency at its output. The hook therefore
+applies the pass-through limits again, raised by the insertion delay of the
+reference flop (its latest arrival for the maximum and its earliest for the
+minimum). Before this was done, a run of ``eel_flow`` with the per-path
+budgets entered the repair of the clock tree stage 128.7 ps short on
+``en_e1_o[1]`` (the 20 ps repair margin included), a pass-through limit that
+had 89.8 ps of slack after placement, and it was stopped there. Timed on the
+clock tree database of ``eel_du``, the hook raised the limits by 106.4 ps and
+the limit from ``en_e1_i`` to ``misalign_e1_o`` went from 84.2 ps to 220.6 ps
+of slack, 30 ps of it from the smaller uncertainty.
+
 ``syn/pnr_report.py`` checks every unit and prints one line per unit and
 corner. The flow's own final report gives the worst corner only, so the script
 also loads the final database with its extracted parasitics
