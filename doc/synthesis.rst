@@ -706,7 +706,10 @@ The clock uncertainty keeps its skew estimate until the clock tree is built.
 (``POST_CTS_TCL``) before it writes ``4_cts.sdc``, then sets the setup
 uncertainty to the jitter alone (20 ps) and the hold uncertainty to 0, and
 the later stages read them from that file. The timing repair of the clock
-tree stage runs before the hook and still sees the skew estimate. The budgets
+tree stage runs before the hook, so it would see the skew estimate and the
+pass-through limits below without their latency. It is skipped in layout
+(``SKIP_CTS_REPAIR_TIMING``), and setup and hold are repaired after global
+routing against the final constraints. The budgets
 share the period less the full 50 ps, so after the tree each unit gets back
 the 30 ps of the estimate against its own skew, which the propagated clock
 now times.

@@ -66,6 +66,11 @@ export HOLD_SLACK_MARGIN = 20
 # the skew estimate of the clock uncertainty ends with clock tree synthesis
 export POST_CTS_TCL = $(EEL_ROOT)/syn/post_cts.tcl
 
+# The timing repair of the clock tree stage runs before POST_CTS_TCL, with the
+# skew estimate and pass-through limits that lack the clock latency, so the
+# repair is left to global routing, which sees the final constraints.
+export SKIP_CTS_REPAIR_TIMING = 1
+
 # The flow copies the constraints when it synthesizes the unit and does not
 # see the budget table, so a new table starts the unit again from synthesis.
 $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)/$(or $(FLOW_VARIANT),base)/clock_period.txt: \
