@@ -895,6 +895,16 @@ change, with the same constraints, met timing as well (+133.5 ps of setup and
      - -20.2
      - 73
 
+``eel_du`` was laid out once more with the per-path budgets, the clock
+uncertainty and ``syn/post_cts.tcl`` (``make pnr PNR_UNITS=eel_du``), before
+the timing repair of the clock tree stage was turned off, so that stage still
+inserted 407 hold buffers while the hold uncertainty held the 20 ps skew
+estimate. After global routing no
+endpoint needed setup or hold repair. The routed unit has 9565 cells
+(1087.6 um2) and no DRC violation, with +207.5 ps of setup and +57.3 ps of
+hold slack at WC and +276.0 ps and +35.0 ps at BC. It is not in the table
+above, which holds the runs with the earlier port timing.
+
 The setup misses of ``eel_flow`` are paths through the unit in E1. The worst
 runs from ``cmp_e1_i[22]``, the compare result of D0, through the condition
 logic to ``en_e1_o[1]``, the slot enables that go back to the DUs, and the
