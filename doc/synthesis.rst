@@ -706,10 +706,26 @@ The clock uncertainty keeps its skew estimate until the clock tree is built.
 (``POST_CTS_TCL``) before it writes ``4_cts.sdc``, then sets the setup
 uncertainty to the jitter alone (20 ps) and the hold uncertainty to 0, and
 the later stages read them from that file. The timing repair of the clock
-tree stage runs before the hook and still sees the skew estimate. The budgets
+tree stage runs before the hook, so it would see the skew estimate and the
+pass-through limits below without their latency. It is skipped in layout
+(``SKIP_CTS_REPAIR_TIMING``), and setup and hold are repaired after global
+routing against the final constraints. The budgets
 share the period less the full 50 ps, so after the tree each unit gets back
 the 30 ps of the estimate against its own skew, which the propagated clock
 now times.
+
+With a propagated clock OpenSTA adds the insertion delay of the reference
+flop to the arrival at every input, but a ``set_max_delay`` or
+``set_min_delay`` gets no clock latency at its output. The hook therefore
+applies the pass-through limits again, raised by the insertion delay of the
+reference flop (its latest arrival for the maximum and its earliest for the
+minimum). Before this was done, a run of ``eel_flow`` with the per-path
+budgets entered the repair of the clock tree stage 128.7 ps short on
+``en_e1_o[1]`` (the 20 ps repair margin included), a pass-through limit that
+had 89.8 ps of slack after placement, and it was stopped there. Timed on the
+clock tree database of ``eel_du``, the hook raised the limits by 106.4 ps and
+the limit from ``en_e1_i`` to ``misalign_e1_o`` went from 84.2 ps to 220.6 ps
+of slack, 30 ps of it from the smaller uncertainty.
 
 ``syn/pnr_report.py`` checks every unit and prints one line per unit and
 corner. The flow's own final report gives the worst corner only, so the script
@@ -878,6 +894,16 @@ change, with the same constraints, met timing as well (+133.5 ps of setup and
      - 0
      - -20.2
      - 73
+
+``eel_du`` was laid out once more with the per-path budgets, the clock
+uncertainty and ``syn/post_cts.tcl`` (``make pnr PNR_UNITS=eel_du``), before
+the timing repair of the clock tree stage was turned off, so that stage still
+inserted 407 hold buffers while the hold uncertainty held the 20 ps skew
+estimate. After global routing no
+endpoint needed setup or hold repair. The routed unit has 9565 cells
+(1087.6 um2) and no DRC violation, with +207.5 ps of setup and +57.3 ps of
+hold slack at WC and +276.0 ps and +35.0 ps at BC. It is not in the table
+above, which holds the runs with the earlier port timing.
 
 The setup misses of ``eel_flow`` are paths through the unit in E1. The worst
 runs from ``cmp_e1_i[22]``, the compare result of D0, through the condition
