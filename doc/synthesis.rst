@@ -340,11 +340,13 @@ Results
 
 The figures are from ``make synth`` of the current sources with the
 constraints above, with the trace off. No latch and no combinational loop is
-found and no path runs from an input port to an output port. Ten endpoints
-miss the 2.5 ns clock at the slow corner by up to 0.3 ps. They are the
-``imem_req_o`` outputs, driven from the line window pointer ``hd_q`` of a
-fetch thread, which had 72.6 ps of slack before the clock uncertainty, input
-transition and output load were added.
+found, no path runs from an input port to an output port, and every endpoint
+meets the 2.5 ns clock at the slow corner. The same run of the sources before
+the S select and the R packet register moved into ``eel_fetch`` missed by
+0.3 ps on ten ``imem_req_o`` outputs, driven from the line window pointer
+``hd_q`` of a fetch thread through the request arbiter. The request address is
+now an and-or over the one-hot fetch grant instead of a mux on the encoded
+thread number, and that path has 77.4 ps.
 
 .. list-table::
    :header-rows: 1
@@ -352,24 +354,21 @@ transition and output load were added.
    * - Result
      - Value
    * - Worst setup slack
-     - -0.3 ps
+     - 77.4 ps
    * - Failing endpoints
-     - 10 of 23329
+     - 0 of 23943
    * - Input-to-output paths
      - 0
 
 Two units are over their cell budgets. ``eel_fetch`` holds four thread
 front ends of about 12000 cells each, with six 128-bit lines, the loop start
-lines and 32-bit loop arithmetic per thread, and about 25000 cells of packet
-queues (nine pre-decoded packets of 478 bits). ``eel_flow`` holds about 3000
-flops, of which the running and the committed loop registers take 1024 and
-the PC, ELR, SSR and CAUSE of the four threads 512. ``eel_ctl`` came under its
-budget when the interrupt routing of each thread was changed from a tree of
-priority comparators to a narrowing by priority bit followed by the lowest
-line. ``eel_xu`` came under its budget when the multiply results of lanes 0
-and 1 were summed by one shared three-input adder per lane, the four SIMD
-shifters were replaced by one lane-bounded right shifter, and the SAD byte
-difference was taken from the borrow of one subtraction.
+lines and 32-bit loop arithmetic per thread, about 27000 cells of packet
+queues (nine pre-decoded packets of 478 bits, each queue entry now with its
+own ``seq_pc`` and ``next_pc``), and the S select with the R packet register,
+which came from ``eel_sched``. ``eel_flow`` holds about 3000 flops, of which
+the running and the committed loop registers take 1024 and the PC, ELR, SSR
+and CAUSE of the four threads 512. ``eel_sched`` no longer holds packets and
+has 3924 cells.
 
 .. list-table::
    :header-rows: 1
@@ -378,39 +377,39 @@ difference was taken from the borrow of one subtraction.
      - Cells
      - Budget
    * - ``eel_fetch``
-     - 81893
+     - 84785
      - 30000
    * - ``eel_sched``
-     - 8736
+     - 3924
      - 10000
    * - ``eel_regfile``
-     - 97571
+     - 95609
      - 110000
    * - ``eel_xu`` X0
-     - 23212
+     - 23416
      - 28000
    * - ``eel_xu`` X1
-     - 23218
+     - 23238
      - 28000
    * - ``eel_du`` D0
-     - 8058
+     - 8048
      - 9000
    * - ``eel_du`` D1
-     - 8084
+     - 8098
      - 9000
    * - ``eel_flow``
-     - 21426
+     - 21384
      - 15000
    * - ``eel_ctl``
-     - 7298
+     - 7022
      - 8000
    * - Total
-     - 279498
+     - 275526
      - 240000
 
 The table gives the worst setup path of every stage in the units that set
-it, with the S and R stages in full. The stage is the one in which the logic
-runs, found from the name of the end register.
+it. The stage is the one in which the logic runs, found from the name of the
+end register.
 
 .. list-table::
    :header-rows: 1
@@ -421,27 +420,31 @@ runs, found from the name of the end register.
      - End register
    * - S
      - ``eel_sched``
-     - 532.6
-     - ``r_pkt_o`` (from ``sched_cfg_o`` of ``eel_ctl`` through the thread select)
+     - 771.3
+     - ``pipe_o`` (stage valid of R)
+   * - S
+     - ``eel_fetch``
+     - 364.4
+     - ``next_q`` (queue shift on a grant, from a stage flop of ``eel_sched``)
    * - R
      - ``eel_regfile``
-     - 576.7
+     - 577.2
      - ``opnd_o`` (load data from a port)
    * - R
      - ``eel_flow``
-     - 1274.6
-     - ``e1_pkt_q`` (from ``r_pkt_o`` through the R decoder)
+     - 1267.7
+     - ``e1_pkt_q`` (from the R register through the R decoder)
    * - R
      - ``eel_xu`` X1
-     - 1807.0
-     - ``e1_q`` (from ``r_pkt_o`` through the R decoder)
+     - 1822.0
+     - ``e1_q`` (from the R register through the R decoder)
    * - E1
      - ``eel_flow``
-     - 779.9
+     - 754.7
      - ``owed_pc_q``
    * - E1
      - ``eel_xu`` X1
-     - 792.4
+     - 888.1
      - ``e2_q``
    * - E1
      - ``eel_du`` D1
@@ -453,27 +456,23 @@ runs, found from the name of the end register.
      - ``e3_q``
    * - E3
      - ``eel_sched``
-     - 1319.1
+     - 1319.6
      - ``wake_w_q`` (from ``dmem_wake_i``)
    * - W
      - ``eel_du`` D1
-     - 740.2
+     - 767.8
      - ``kept_q`` (response code)
    * - W
      - ``eel_regfile``
-     - 726.8
+     - 735.8
      - ``value_q`` (commit enable)
    * - Other
-     - ``eel_flow``
-     - 263.5
-     - ``fast_q`` (from ``sched_cfg_o``)
-   * - Other
-     - ``eel_fetch``
-     - 464.9
-     - ``next_low_q``
+     - ``eel_ctl``
+     - 604.8
+     - ``irq_cfg_q`` (AXI address)
    * - Output
      - ``eel_fetch``
-     - -0.3
+     - 77.4
      - ``imem_req_o`` (from the line window pointer ``hd_q``)
 
 .. list-table::
@@ -482,27 +481,26 @@ runs, found from the name of the end register.
    * - Port-to-flop path
      - Slack (ps)
    * - Load data to the E1 operands
-     - 576.7
+     - 577.2
    * - Retry code to the commit enables
-     - 770.8
+     - 766.7
    * - Response code to the DU replay entries
-     - 740.2
+     - 767.8
 
-The paths across units were measured by the timing step of ``make synth``
-(``syn/synth.sh build/synth --timing-only`` on the same netlist). The E1 slot
-enables and the E1 request permission keep their allowances with more than
-870 ps to spare, so their RTL is left as it is. The worst path through the
-slot enables starts at the E1 micro-op register of a DU, whose compare enable
+Every path across units keeps its allowances. The grant now runs from the
+summary flops of ``eel_fetch`` through the ``eel_sched`` hazard check and
+arbitration back into the ``eel_fetch`` select, two crossings, with 537.9 ps
+to spare. Before the move it ran from the scheduling configuration in
+``eel_ctl`` through five crossings and was 86.5 ps short. The E1 slot enables
+and the E1 request permission keep their allowances with more than 880 ps to
+spare, so their RTL is left as it is. The worst path through the slot
+enables starts at the E1 micro-op register of a DU, whose compare enable
 selects the ``.new`` source in ``eel_flow``, and not at the operand flops of
 ``eel_regfile``. The request permission is qualified by the misalignment of
 both DUs, and a DU qualifies its misalignment with its own slot enable, so the
 worst path through ``req_ok_e1_o`` runs through the enable of one DU into the
-misalignment of the other and crosses five boundaries. The grant path is
-measured in its current form as a baseline. It runs from the scheduling
-configuration in ``eel_ctl`` through the ``eel_fetch`` head packets, the
-``eel_sched`` thread select and back, and is 86.5 ps short of its allowances.
-Every one of the 71 paths that ``syn/budget.py`` lists as short runs through
-``eel_sched`` or ``eel_fetch``.
+misalignment of the other and crosses four or five boundaries.
+``syn/budget.py`` lists no path short of its allowances.
 
 .. list-table::
    :header-rows: 1
@@ -513,18 +511,17 @@ Every one of the 71 paths that ``syn/budget.py`` lists as short runs through
      - Allowance (ps)
      - Units in order
    * - ``grant``
-     - 263.5
-     - 5
-     - 350
-     - ``eel_ctl``, ``eel_fetch``, ``eel_sched``, ``eel_fetch``,
-       ``eel_sched``, ``eel_flow``
+     - 677.9
+     - 2
+     - 140
+     - ``eel_fetch``, ``eel_sched``, ``eel_fetch``
    * - ``enable``
      - 1087.2
      - 2
      - 140
      - ``eel_du`` D1, ``eel_flow``, ``eel_du`` D1
    * - ``enable_operand``
-     - 1124.6
+     - 1112.2
      - 3
      - 210
      - ``eel_regfile``, ``eel_xu`` X0, ``eel_flow``, ``eel_du`` D1
@@ -534,7 +531,7 @@ Every one of the 71 paths that ``syn/budget.py`` lists as short runs through
      - 280
      - ``eel_du`` D1, ``eel_flow``, ``eel_du`` D0, ``eel_flow``, ``eel_du`` D1
    * - ``request_operand``
-     - 1229.1
+     - 1231.7
      - 5
      - 350
      - ``eel_regfile``, ``eel_xu`` X1, ``eel_flow``, ``eel_du`` D0,
@@ -546,24 +543,14 @@ Every one of the 71 paths that ``syn/budget.py`` lists as short runs through
      - ``eel_regfile``, ``eel_du`` D1, ``eel_flow``, ``eel_du`` D0,
        ``eel_flow``, ``eel_du`` D1
 
-Each budgeted unit was timed alone with its budgets on the same netlist
-(``syn/synth.sh build/synth --check-budgets``). Every unit meets setup. The
-hold misses of ``eel_ctl`` are core inputs (``irq_i`` and the AXI inputs) that
-reach a flop with no logic between, which the 0 ps minimum input delay and
-the 20 ps hold uncertainty fail in the full core as well, before layout adds
-hold buffers. The check therefore fails on them. The pass-through limit from
-``cmp_e1_i[22]`` to ``en_e1_o[3]`` of ``eel_flow``, the path that missed in
-layout, leaves the logic 436 ps.
-
-``make synth-unit`` synthesizes a unit alone and times it with the same
-budgets. ``eel_sched`` misses there by 39.8 ps on 34 outputs (from
-``head_pkt_i`` to ``vec_issue_o``) and ``eel_flow`` by 46.2 ps on 4 flops
-(from ``vec_issue_i`` to ``fast_q``), both on the grant path, which is short
-of its allowances. The unit synthesized alone is slower on that path than
-the same unit in the core netlist (918 ps against 810 ps from
-``head_pkt_i[1443]`` to ``vec_issue_o[17]`` of ``eel_sched``). In that run
-every output of ``eel_flow``, the slot enables included, keeps at least
-206.9 ps of slack, and every E1 flop 328.0 ps.
+The budget table was regenerated from this run, and each budgeted unit was
+timed alone with its budgets on the same netlist (``syn/synth.sh build/synth
+--check-budgets``). Every unit meets setup. The check fails on hold at core
+inputs that reach a flop through one or two gates: 32 endpoints of
+``eel_ctl`` from ``irq_i`` and the AXI inputs, by up to 32.5 ps, and two of
+``eel_fetch`` from ``imem_rsp_i``, by 0.4 ps. The 0 ps minimum input delay
+and the 20 ps hold uncertainty fail them in the full core as well, before
+layout adds hold buffers.
 
 .. list-table::
    :header-rows: 1
@@ -574,40 +561,47 @@ every output of ``eel_flow``, the slot enables included, keeps at least
      - Failing
      - Worst setup path
    * - ``eel_fetch``
-     - 1.1
-     - 2.2
-     - 0
+     - 77.4
+     - -0.4
+     - 2 (hold)
      - ``hd_q`` to ``imem_req_o`` (core output)
    * - ``eel_sched``
-     - 47.8
+     - 197.4
      - 6.2
      - 0
-     - ``head_pkt_i`` to ``perf_issue_tid_o``
+     - ``sched_cfg_i`` to ``perf_issue_tid_o``
    * - ``eel_regfile``
-     - 246.4
+     - 231.6
      - 19.3
      - 0
      - ``flow_res_i`` to ``opnd_o``
    * - ``eel_xu``
-     - 301.5
+     - 290.5
      - 20.1
      - 0
      - ``opnd_i`` to ``cmp_e1_o``
    * - ``eel_du``
      - 227.1
-     - 18.6
+     - 14.6
      - 0
      - ``req_ok_e1_i`` to ``access_e2_q``
    * - ``eel_flow``
-     - 42.1
-     - 35.1
+     - 211.2
+     - 25.3
      - 0
-     - ``vec_issue_i`` to ``fast_q``
+     - ``cmp_e1_i`` to ``en_e1_o``
    * - ``eel_ctl``
-     - 101.0
+     - 295.5
      - -32.5
      - 32 (hold)
-     - ``perf_empty_i`` to ``empty_turn_q``
+     - ``dbg_rsp_i`` to ``aw_addr_q``
+
+``make synth-unit UNIT=eel_sched`` synthesizes the scheduler alone (383
+endpoints) and times it with the same budgets. It meets them with 177.4 ps of
+setup slack, the worst path running from ``sched_cfg_i`` to ``grant_o``.
+Before the move the same run missed by 39.8 ps on 34 outputs, from
+``head_pkt_i`` to ``vec_issue_o``. ``make synth-unit`` of the other units has
+not been run with the current budgets.
 
 History
 ~~~~~~~
