@@ -231,3 +231,91 @@ their RTL was written. Rows 17 to 21 are the faults found.
        writer may not itself be conditional on a ``.new`` predicate, and decode
        rejects such a packet.
      - ``c_new_disabled_producer`` and ``c_new_chain_illegal`` in both modes
+
+Layout closure changes
+----------------------
+
+The move of the S select and the R packet register into ``eel_fetch``, the
+crossing allowances, the per-path unit budgets and the clock uncertainty were
+reviewed against the whole specification before their RTL was written. No
+functional fault was found in packet removal at the grant, the vector buffer
+against the queue head, injected micro-ops, pop against restart, or a mode
+change at the grant, and the directed ``c_grant_``, ``a_grant_`` and
+``i_grant_`` cases run each of them in both modes. Rows 22 to 26 are the
+budget faults found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - ``{ X0: P0 = cmp.eq(R2,R3); D1: if (P0.new) memw(R4) = R5 }`` in E1.
+       The operands leave E1 flops in ``eel_regfile``, the compare runs in
+       ``eel_xu``, the condition select in ``eel_flow`` and the enable
+       returns to ``eel_du``, three crossings where two were allowed. The
+       request permission (``eel_du`` address, ``req_ok`` in ``eel_flow``,
+       back to ``eel_du``) has the same shape.
+     - medium
+     - Crossings are counted on each path with an allowance each, and the
+       enable and request-permission paths are named in the report of
+       ``make synth``. A path that cannot keep its allowances is shortened in
+       RTL.
+     - ``make synth``: ``enable_operand`` keeps 1112.2 ps against 210 ps,
+       ``request_operand`` and ``request_address`` 1231.7 ps and 1290.9 ps
+       against 350 ps over five crossings, so no RTL change was needed.
+       ``make pnr`` of ``eel_flow``, ``eel_xu`` and ``eel_du`` with these
+       budgets is not yet run.
+   * - 23
+     - The ``eel_flow`` enable path took about 280 ps in layout against a
+       241 ps budget, about 55 ps of it in its two port buffers. A grant path
+       with 90 ps of slack in ``make synth`` passes a rule of 40 ps per
+       crossing and misses in layout.
+     - medium
+     - Each crossing keeps 70 ps (two port buffers and a short wire), and
+       the budgets give each crossing 35 ps on either side.
+     - ``make synth``: the grant keeps 677.9 ps against 140 ps and the
+       ``eel_flow`` enable 1087.2 ps against 140 ps, and ``syn/budget.py``
+       lists no path short of its allowances. ``make pnr`` of ``eel_fetch``,
+       ``eel_sched`` and ``eel_flow`` with these budgets is not yet run.
+   * - 24
+     - With a clock uncertainty u in the SDC, the grant path is timed in
+       three unit runs, each subtracting u, while ``make synth`` subtracts it
+       once. With u = 50 ps the path loses 100 ps. Core transition and load
+       applied to every port would also land on internal unit ports.
+     - medium
+     - The budgets share the period less u (2450 ps), so the delays across
+       every boundary add up to it. Transition and load go only to bits wired
+       to core ports, and ``syn/budget.py`` fails when the marked bits differ
+       from those of the core timing.
+     - ``syn/budget.py`` (0 problems) and ``syn/synth.sh --check-budgets``
+       on the netlist of ``make synth``, and ``make synth-unit`` of
+       ``eel_sched`` (177.4 ps of setup slack). ``make pnr`` of every unit
+       with these budgets is not yet run.
+   * - 25
+     - ``eel_fetch`` laid out at two threads has a four-input grant select
+       with two queues per grant bit, while the full core has eight grant
+       sources and four queues. The select that missed by 205.6 ps in
+       ``eel_sched`` would pass ``make pnr`` only in its small form.
+     - medium
+     - The S select, the micro-op builders and the R register are one module
+       (``eel_fetch_issue``) that can be laid out alone at four threads
+       beside a smaller ``eel_fetch``.
+     - ``make pnr`` of ``eel_fetch`` at its documented size, not yet run
+   * - 26
+     - A per-path limit from a summary input of ``eel_sched`` to a grant
+       output adds the ports' input and output delays, which those ports keep
+       for their flop paths. A 1300 ps limit with 150 ps and 500 ps port
+       delays leaves 650 ps for about 1100 ps of scoreboard and arbitration.
+     - medium
+     - Every pass-through limit is written with the delays of its two ports
+       and the uncertainty included, and ``syn/budget.py`` fails when a
+       pass-through pair has no limit or more than one.
+     - ``syn/budget.py``, which finds each of the 3762 pass-through pairs of
+       ``eel_sched`` constrained exactly once, and ``make synth-unit`` of
+       ``eel_sched``.
+       ``make pnr`` of ``eel_sched`` with these budgets is not yet run.
