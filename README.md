@@ -151,21 +151,21 @@ against the ISS modelling two threads.
 | Dynamic-mode speedup, one thread running dependent ALU32 packets | at least 1.8 | 2.00 | `make measure` (`m_dyn_chain`) |
 | Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
 | Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); missed at 13 cycles in `i_irq_register_jump`, a known issue | `make measure` (`i_irq_latency`), `make test` |
-| Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +72.6 ps, no failing endpoint, no input-to-output path | `make synth` |
-| Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | met by `eel_du`, `eel_ctl` and `eel_xu`; `eel_flow` routed with no DRC violation but misses setup at WC by 39.7 ps; `eel_sched` misses setup at WC by 138.2 ps (earlier port timing); `eel_regfile` and `eel_fetch` taken to global routing only, `eel_fetch` missing hold by 20.2 ps there | `make pnr` |
+| Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +77.4 ps with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load, no failing endpoint, no input-to-output path | `make synth` |
+| Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | not met: no unit has been laid out with the current sources and budgets; the earlier layouts are in the known issues | `make pnr` |
 | Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` and `k_sad` pass in both modes, three of the four runs with data and fetch retries, every control output known after reset | `make gatesim` |
-| Cells at full size with the trace off | about 240k | 279.5k, per unit below | `make synth` |
+| Cells at full size with the trace off | about 240k | 275.5k, per unit below | `make synth` |
 
 | Unit | Cells (`make synth`) | Budget |
 |---|---|---|
-| `eel_fetch` | 81893 | 30000, over |
-| `eel_sched` | 8736 | 10000 |
-| `eel_regfile` | 97571 | 110000 |
-| `eel_xu` X0, X1 | 23212, 23218 | 28000 each |
-| `eel_du` D0, D1 | 8058, 8084 | 9000 each |
-| `eel_flow` | 21426 | 15000, over |
-| `eel_ctl` | 7298 | 8000 |
-| total | 279498 | about 240000, over |
+| `eel_fetch` | 84785 | 30000, over |
+| `eel_sched` | 3924 | 10000 |
+| `eel_regfile` | 95609 | 110000 |
+| `eel_xu` X0, X1 | 23416, 23238 | 28000 each |
+| `eel_du` D0, D1 | 8048, 8098 | 9000 each |
+| `eel_flow` | 21384 | 15000, over |
+| `eel_ctl` | 7022 | 8000 |
+| total | 275526 | about 240000, over |
 
 | Check | Result | Measured by |
 |---|---|---|
@@ -180,22 +180,19 @@ against the ISS modelling two threads.
 The core has not been released. A release also passes `make pnr` for every
 unit, which the layout item below does not meet.
 
-- Layout sign-off is not met (`make pnr`, `doc/synthesis.rst`). `eel_du`,
-  `eel_ctl` and `eel_xu` are routed with no DRC violation and meet setup and
-  hold at both corners. `eel_flow` (second and last attempt) is routed with no
-  DRC violation and misses setup at WC by 39.7 ps on seven endpoints, paths
-  through the unit in E1 from the DU compare results (`cmp_e1_i`) to the slot
-  enables (`en_e1_o`), whose input and output budgets come from different
-  worst paths and leave no room for the two port buffers. `eel_sched` (second
-  and last attempt, with the earlier port timing) misses by 138.2 ps of setup
-  at WC, 67.6 ps at BC and 4.7 ps of hold at BC. Timed again with the current
-  constraints, its routed database misses by 205.6 ps at WC in the S-stage
-  select from `head_pkt_i` into `r_pkt_o`. `eel_regfile` (two threads, 16
-  registers) and `eel_fetch` were taken to global routing only, where
-  `eel_regfile` meets setup and hold and `eel_fetch` misses hold by up to
-  20.2 ps at BC on paths through its R-stage decode. Their detailed routing
-  did not fit in the time available: `eel_regfile` reached 10% of the
-  router's first pass in ten minutes on four threads, using 9.5 GB.
+- Layout sign-off is not met (`make pnr`, `doc/synthesis.rst`). No unit has
+  been laid out with the current sources and budgets. Earlier layouts, made
+  before the S select and the R packet register moved from `eel_sched` into
+  `eel_fetch` and before the clock uncertainty, met setup and hold at both
+  corners in `eel_du`, `eel_ctl` and `eel_xu`. `eel_flow` missed setup at WC
+  by 39.7 ps on the E1 slot enables, whose port budgets then came from
+  different worst paths. `eel_sched` missed by 205.6 ps at WC in the S-stage
+  select that has now moved. `eel_regfile` (two threads, 16 registers) and
+  `eel_fetch` reached global routing only, because their detailed routing
+  did not fit in the time available. `eel_du` has also been laid out with the
+  per-path budgets of the sources before the move (routed, no DRC violation,
+  WC +207.5 ps setup and +57.3 ps hold, BC +276.0 ps and +35.0 ps), which its
+  unchanged ports make a useful check of the budgets but not a sign-off.
 - The interrupt latency of the reserved thread reaches 13 cycles against the
   bound of 12 in `i_irq_register_jump`, found by `make soak` (listed in
   `dv/tests/known_issues.txt`, so its failing runs do not fail `make test`).
@@ -204,18 +201,15 @@ unit, which the layout item below does not meet.
   `IrqLatency` assertion stops five of its six runs. The worst case in
   `doc/microarchitecture.rst` (Interrupts) does not yet cover an entry
   micro-op removed by an older packet's redirect.
-- A unit's port budgets are taken bit by bit from the worst path through each
-  bit, so a path through a unit between two ports whose worst paths differ is
-  not bounded by them (`doc/synthesis.rst`, Unit port budgets). This is the
-  cause of the `eel_flow` miss above.
 - Two units are over their cell budgets (`make synth`, `doc/synthesis.rst`).
-  `eel_fetch` has 81.9k cells against 30k: its four thread front ends take
+  `eel_fetch` has 84.8k cells against 30k: its four thread front ends take
   about 12k each (six 128-bit lines, the loop start lines and 32-bit loop
-  arithmetic per thread) and its nine queued pre-decoded packets about 25k.
-  Reaching the budget needs line storage shared by the threads. `eel_flow`
-  has 21.4k against 15k, mostly about 3000 flops of which the running and
-  committed loop registers take 1024. The full core has 279.5k cells against
-  about 240k.
+  arithmetic per thread), its nine queued pre-decoded packets about 27k, and
+  it now also holds the S select and the R packet register. Reaching the
+  budget needs line storage shared by the threads. `eel_flow` has 21.4k
+  against 15k, mostly about 3000 flops of which the running and committed
+  loop registers take 1024. The full core has 275.5k cells against about
+  240k.
 - The fetch and decode fairness bound is stated in grants and checked by
   assertions in `eel_fetch` in every simulation. The top-level measurement
   (`m_fetch_fair`) reports the longest waits in cycles without a bound,
@@ -240,4 +234,6 @@ unit, which the layout item below does not meet.
   netlist in one mode only, outside the list of `make gatesim`.
 - The protocol and replay models leave out parts of the design, which
   `doc/models.rst` lists. `make model` has not been run since the last changes
-  of the RTL, which did not touch the modelled protocols.
+  of the RTL. They did not change the modelled protocols, but the hold of
+  memop first passes while the reserved thread's entry micro-op is due is not
+  in the protocol model.
