@@ -79,6 +79,7 @@ module eel_sched_irq
   logic        dbg_slot;
   logic        dbg_sent_q;
   logic        op_slot;
+  logic        resv_in_r;
 
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
@@ -127,14 +128,21 @@ module eel_sched_irq
   end
 
   // The reserved thread sends its micro-op in its own turn or the one after,
-  // so that its next own turn finds the micro-op in E2 or E3.
+  // so that its next own turn finds the micro-op in E2 or E3. The turn after
+  // is skipped while the thread's own packet of its turn is in R. A redirect
+  // of that packet that loses the port in E1 stays owed in eel_flow, and a
+  // micro-op one cycle behind would reach E1 doomed and be sent again only
+  // after its W.
+  assign resv_in_r = stage_valid_i[StR] && stage_tid_i[StR] == sched_cfg_i.resv_tid &&
+                     !stage_mwr_i[StR] && !stage_irq_i[StR];
+
   always_comb begin
     logic resv_turn;
     logic resv_next;
     logic resv_due;
 
     resv_turn = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == turn_i;
-    resv_next = sched_cfg_i.resv_en && sched_cfg_i.resv_tid + tid_t'(1) == turn_i;
+    resv_next = sched_cfg_i.resv_en && sched_cfg_i.resv_tid + tid_t'(1) == turn_i && !resv_in_r;
     resv_due = sched_cfg_i.resv_en && irq_cand[sched_cfg_i.resv_tid] && (resv_turn || resv_next);
     marker_slot = 1'b0;
     marker_tid = '0;
@@ -246,6 +254,8 @@ module eel_sched_irq
 `ifndef SYNTHESIS
   `EEL_ASSERT(MarkerNotInResvTurn, !(op_slot && !dbg_slot && sched_cfg_i.resv_en &&
                                      turn_i == sched_cfg_i.resv_tid && marker_tid != turn_i))
+  `EEL_ASSERT(ResvEntryNotBehindOwn, !(op_slot && !dbg_slot && sched_cfg_i.resv_en &&
+                                        marker_tid == sched_cfg_i.resv_tid && resv_in_r))
   `EEL_ASSERT(DebugHalted, !(op_slot && dbg_slot && state_i[dbg_i.tid] != TS_HALTED))
   `EEL_ASSERT(VecSelReserved, (vec_sel & ~irq_live & ~vec_owed_q) == '0)
   `EEL_COVER(IrqParkEntry, vec_owed_q != '0)
