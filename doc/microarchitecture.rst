@@ -841,8 +841,10 @@ then holds the thread's issue and sends an entry micro-op
 (``ppkt_t.header.irq``, with the line in ``slot[0].word[4:0]``, which the R
 decoder places in ``uop[0].imm[4:0]``) down the pipe behind the thread's older
 packets. The micro-op takes a turn of any thread but the reserved one, and
-the reserved thread sends it only in its own turn or the turn after. It waits
-while a memop first pass still owes its write micro-op. A debug micro-op does
+the reserved thread sends it only in its own turn or the turn after. The turn
+after is used only when the thread issued no packet of its own in its own turn
+(a write pass does not count). It waits while a memop first pass still owes
+its write micro-op. A debug micro-op does
 not take the turn after the reserved thread's turn while the reserved
 micro-op is due, and waits for a later turn of its thread. A parked thread, or
 a woken thread whose replay has not issued, is abandoned with ``abandon_o``
@@ -986,9 +988,83 @@ their own turns.
 
 The worst case is therefore 12 cycles, which meets the 12-cycle target with no
 margin. Without the hold, a first pass of thread 1 at cycle 2 (p = 5) would
-move the handler to cycle 13. A micro-op that is removed by an older packet's
-redirect is sent again, which adds up to four cycles. ``IrqLatency`` in
-``eel_sched`` checks the 12-cycle bound.
+move the handler to cycle 13. ``IrqLatency`` in ``eel_sched`` checks the
+12-cycle bound.
+
+A taken branch of the reserved thread issued before cycle 2 redirects fetch
+from E1, and its redirect is seen in its E2. The redirect port of
+``eel_flow`` takes one redirect per cycle, with a W redirect (park, exception
+or entry) ahead of an E1 redirect and both ahead of an owed one. A redirect
+that loses the port stays owed, and every packet of the thread that reaches
+E1 while it is owed is doomed. A doomed entry micro-op is not removed. It
+travels to W and leaves with no decision, so ``eel_sched`` sends it again only
+in the next due turn after its W, eight cycles late.
+
+The micro-op therefore never follows an own packet of the reserved thread by
+one cycle. The turn after p is used only when turn p issued no own packet, so
+the youngest older packet that can redirect was issued at p-4 or earlier and
+reaches E1 at p-2 or earlier, and the micro-op reaches E1 at p+2 or p+3. The
+redirect is still owed there only if other threads take the port in every
+cycle from p-2 to p+1. A W redirect of a thread removes its packets in R to
+W in the next cycle, and an E1 redirect removes its packets in R and E1, so no
+thread takes the port in two consecutive cycles except by an E1 redirect
+followed by the W redirect of an older packet of its own. In interleaved mode
+every slot holds its owner's packet or a micro-op, which never redirects from
+E1, and a thread with an entry micro-op in flight issues nothing until the
+entry. At p+1 the W packet is the reserved thread's own packet of p-4, whose
+W redirect clears the owed one, and the E1 packet is the owner's packet of
+p-1. Every way in which other threads can take the port from p-2 to p
+removes or holds that packet, so the owed redirect is sent by p+1 at the
+latest, the micro-op is never doomed, and the bound of 12 cycles holds.
+
+The case below was reduced from a random program. Thread 0 is reserved with
+own turns at 1, 5 and 9, and thread 1 takes its own interrupt just before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Thread 0 (reserved)
+     - Thread 1
+   * - 0
+     - Line rises
+     -
+   * - 1
+     - ``jumpr r31`` (or ``callr``) issues in the own turn
+     -
+   * - 2
+     - Request seen. The jumpr is in R, so the turn after is not used.
+     - Own turn free
+   * - 3
+     - The jumpr is in E1 and loses the port, so its redirect is owed
+     - Entry micro-op in W redirects fetch to the vector
+   * - 4
+     - Owed redirect takes the port
+     -
+   * - 5
+     - Redirect seen. Entry micro-op sent in the own turn.
+     -
+   * - 6
+     - The jumpr passes W
+     -
+   * - 7
+     - Micro-op reaches E1 with no redirect owed
+     -
+   * - 9
+     - Handler packet issues with the micro-op in E3
+     -
+
+When the micro-op could also take the turn after an own packet, it was sent
+at 2, reached E1 at 4 while the redirect was owed, left W at 7 with no
+decision and was sent again at 9, so the handler issued at 13.
+
+In dynamic mode three other threads can take the port in the four cycles from
+p-2 to p+1 (a W redirect at p-2, a taken branch at p-1 and the park of an
+older packet of the same thread at p, and a taken branch at p+1). By the
+rules above the micro-op is then doomed and the handler issues at p+12, which
+exceeds the target. This needs four threads and has not been produced in
+simulation. ``eel_sched`` cannot prevent it, because it does not see the owed
+redirect of ``eel_flow``.
 
 A debug access of a halted thread is a micro-op with ``ppkt_t.header.dbg`` set,
 which ``eel_sched`` grants in the thread's turn from ``dbg_req_o`` of
