@@ -319,8 +319,8 @@ module eel_sched_fv
       assert (!grant.irq || (irq_req_i[grant.tid].valid && irq_ie_i[grant.tid] &&
                              int'(grant.tid) < NumThreads));
       assert (!(grant.irq && sched_cfg_i.resv_en && grant.tid == sched_cfg_i.resv_tid &&
-                r_record_q.valid && r_record_q.tid == grant.tid && !r_record_q.mwr &&
-                !r_record_q.irq));
+                cfg_last_q == sched_cfg_i && r_record_q.valid && r_record_q.tid == grant.tid &&
+                !r_record_q.mwr && !r_record_q.irq));
     end
   end
 

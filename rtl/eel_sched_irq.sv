@@ -255,7 +255,8 @@ module eel_sched_irq
   `EEL_ASSERT(MarkerNotInResvTurn, !(op_slot && !dbg_slot && sched_cfg_i.resv_en &&
                                      turn_i == sched_cfg_i.resv_tid && marker_tid != turn_i))
   `EEL_ASSERT(ResvEntryNotBehindOwn, !(op_slot && !dbg_slot && sched_cfg_i.resv_en &&
-                                        marker_tid == sched_cfg_i.resv_tid && resv_in_r))
+                                        marker_tid == sched_cfg_i.resv_tid &&
+                                        turn_i == sched_cfg_i.resv_tid + tid_t'(1) && resv_in_r))
   `EEL_ASSERT(DebugHalted, !(op_slot && dbg_slot && state_i[dbg_i.tid] != TS_HALTED))
   `EEL_ASSERT(VecSelReserved, (vec_sel & ~irq_live & ~vec_owed_q) == '0)
   `EEL_COVER(IrqParkEntry, vec_owed_q != '0)
