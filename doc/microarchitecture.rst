@@ -1001,7 +1001,9 @@ travels to W and leaves with no decision, so ``eel_sched`` sends it again only
 in the next due turn after its W, eight cycles late.
 
 The micro-op therefore never follows an own packet of the reserved thread by
-one cycle. The turn after p is used only when turn p issued no own packet, so
+one cycle. This is asserted by ``ResvEntryNotBehindOwn`` of ``eel_sched_irq``
+and in the reservation proof. The turn after p is used only when turn p
+issued no own packet, so
 the youngest older packet that can redirect was issued at p-4 or earlier and
 reaches E1 at p-2 or earlier, and the micro-op reaches E1 at p+2 or p+3. The
 redirect is still owed there only if other threads take the port in every
