@@ -130,7 +130,7 @@ then run 100,000 cycles one after the other.
 | ALU32 in every slot; SIMD, multiplies, dot product, sliding-window FIR, complex multiply, LMS multiply-accumulate, SAD, ACS with HIST in X0 and X1 | `eel_xu`, `eel_alu32` | `alu32`, `xu`, `c_acs_x0`, the six kernels `k_*` |
 | Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*`, `c_fault_entry_clear`, `c_replay_other_thread` |
 | Conditions and one-level `.new` predicates, branches, compare-and-jump, two loop levels, precise exceptions, trap and rte, wait, commit trace (with `TRACE` set) | `eel_flow` | `pred_new`, `c_new_disabled_producer`, `c_pred_new_disabled`, `flow`, `c_loop_end_branch`, `trap`, `misalign`, `data_error`, `c_error_beats_retry` |
-| Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel` and `i_irq_wake_pulse` included), `i_grant_vector_evb`, `i_grant_vector_axi`, `i_grant_vector_writepass`, `i_grant_vector_loop`, `i_grant_entry_memop`, `i_grant_vector_memop`, `a_irq_route`, `a_irq_route_busy` |
+| Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel` and `i_irq_wake_pulse` included), `i_grant_vector_evb`, `i_grant_vector_axi`, `i_grant_vector_writepass`, `i_grant_vector_loop`, `i_grant_entry_memop`, `i_grant_vector_memop`, `i_irq_register_jump`, `a_irq_route`, `a_irq_route_busy` |
 | AXI4-Lite control port: thread start, halt, resume, step, debug window, performance counters, one read and one write at a time | `eel_ctl` | `a_step`, `a_resume`, `a_debug_regs`, `a_debug_sched`, `a_grant_debug_memop`, `a_perf_clear`, halt and mode-change runs, second-transfer runs of the `a_` cases, error responses and every performance counter in every run |
 
 Every program runs in interleaved and dynamic mode, with and without injected
@@ -150,7 +150,7 @@ against the ISS modelling two threads.
 | MAC utilization, four threads running a 16-bit FIR (32 taps, 256 outputs each) with TCM hits | at least 90% of 8 MACs per cycle | 93.7%, with no bank-conflict retry | `make measure` (`k_fir`, interleaved) |
 | Dynamic-mode speedup, one thread running dependent ALU32 packets | at least 1.8 | 2.00 | `make measure` (`m_dyn_chain`) |
 | Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
-| Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); missed at 13 cycles in `i_irq_register_jump`, a known issue | `make measure` (`i_irq_latency`), `make test` |
+| Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); 12 cycles by the worst case worked out for interleaved mode, and up to p+12 on paper in one dynamic-mode case (known issues) | `make measure` (`i_irq_latency`) |
 | Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +77.4 ps with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load, no failing endpoint, no input-to-output path | `make synth` |
 | Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | not met: no unit has been laid out with the current sources and budgets; the earlier layouts are in the known issues | `make pnr` |
 | Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` and `k_sad` pass in both modes, three of the four runs with data and fetch retries, every control output known after reset | `make gatesim` |
@@ -173,7 +173,7 @@ against the ISS modelling two threads.
 | Line and branch coverage over the unit and top-level tests, with exclusions | lines 100.0% (758), branches 100.0% (842), all 38 test-plan and 12 design cover points hit | `make coverage` (`doc/coverage.rst`) |
 | Mutation table of 30 deliberate test bugs | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` (`doc/mutants.rst`) |
 | Murphi models of the memory protocol and the replay pipeline with the registered W decision | 25 of 25 runs give their expected result | `make model` (`doc/models.rst`) |
-| Random soak over new seeds in sixteen program shapes, both modes, with injection, control traffic and resets | 2560 programs, 22240 runs, 22239 passed, 1 failed on the interrupt latency of the reserved thread (13 cycles, `soak_6001722`, reduced to `i_irq_register_jump`) | `make soak SOAK_FIRST=6000000 SOAK_SEEDS=160` in 16 steps (`dv/tb/README.rst`) |
+| Random soak over new seeds in sixteen program shapes, both modes, with injection, control traffic and resets | 2560 programs, 22240 runs, 22239 passed, 1 failed on the interrupt latency of the reserved thread (13 cycles, `soak_6001722`, reduced to `i_irq_register_jump`, which passes since the fix of the entry micro-op; the soak was run before that fix and before the S and R stages moved) | `make soak SOAK_FIRST=6000000 SOAK_SEEDS=160` in 16 steps (`dv/tb/README.rst`) |
 
 ## Known issues
 
@@ -193,14 +193,16 @@ unit, which the layout item below does not meet.
   per-path budgets of the sources before the move (routed, no DRC violation,
   WC +207.5 ps setup and +57.3 ps hold, BC +276.0 ps and +35.0 ps), which its
   unchanged ports make a useful check of the budgets but not a sign-off.
-- The interrupt latency of the reserved thread reaches 13 cycles against the
-  bound of 12 in `i_irq_register_jump`, found by `make soak` (listed in
-  `dv/tests/known_issues.txt`, so its failing runs do not fail `make test`).
-  The reserved thread takes a register jump (`callr`) in its own turn in the
-  cycle after its line rises, while another thread takes interrupts. The
-  `IrqLatency` assertion stops five of its six runs. The worst case in
-  `doc/microarchitecture.rst` (Interrupts) does not yet cover an entry
-  micro-op removed by an older packet's redirect.
+- The interrupt latency of the reserved thread can exceed the bound of 12
+  cycles in dynamic mode, by the worst case worked out in
+  `doc/microarchitecture.rst` (Interrupts) and not yet produced in
+  simulation. When three other threads take the redirect port of `eel_flow`
+  in the four cycles before the reserved thread's entry micro-op reaches E1,
+  the micro-op is doomed by the reserved thread's own owed redirect, leaves W
+  with no decision and is sent again, and the handler packet issues at p+12,
+  where p, the first own turn from cycle 2 on, is 2 to 5. `eel_sched` does
+  not see the owed redirect, so a fix needs `eel_flow` to exempt the entry
+  micro-op or to export the owed bit. Interleaved mode keeps the bound.
 - Two units are over their cell budgets (`make synth`, `doc/synthesis.rst`).
   `eel_fetch` has 84.8k cells against 30k: its four thread front ends take
   about 12k each (six 128-bit lines, the loop start lines and 32-bit loop
