@@ -142,7 +142,9 @@ follows it to its new file and line number. Only a change of text removes a
 row, and so does a mutant that no longer builds. The rows below left the table
 when the scheduler and the flow unit were split into several files. Their
 numbers 29 and 30 were given again to rows of the second draw, so the list
-names them by seed.
+names them by seed. When the S select and the R packet register moved from
+``eel_sched`` into ``eel_fetch``, the old text of every row was still found,
+so no row left the table and no draw was made.
 
 .. list-table::
    :header-rows: 1
