@@ -278,7 +278,7 @@ budget faults found.
      - medium
      - Each crossing keeps 70 ps (two port buffers and a short wire), and
        the budgets give each crossing 35 ps on either side.
-     - ``make synth``: the grant keeps 677.9 ps against 140 ps and the
+     - ``make synth``: the grant keeps 672.5 ps against 140 ps and the
        ``eel_flow`` enable 1087.2 ps against 140 ps, and ``syn/budget.py``
        lists no path short of its allowances. ``make pnr`` of ``eel_fetch``,
        ``eel_sched`` and ``eel_flow`` with these budgets is not yet run.

@@ -368,7 +368,7 @@ own ``seq_pc`` and ``next_pc``), and the S select with the R packet register,
 which came from ``eel_sched``. ``eel_flow`` holds about 3000 flops, of which
 the running and the committed loop registers take 1024 and the PC, ELR, SSR
 and CAUSE of the four threads 512. ``eel_sched`` no longer holds packets and
-has 3924 cells.
+has 3984 cells.
 
 .. list-table::
    :header-rows: 1
@@ -377,10 +377,10 @@ has 3924 cells.
      - Cells
      - Budget
    * - ``eel_fetch``
-     - 84785
+     - 84715
      - 30000
    * - ``eel_sched``
-     - 3924
+     - 3984
      - 10000
    * - ``eel_regfile``
      - 95609
@@ -404,7 +404,7 @@ has 3924 cells.
      - 7022
      - 8000
    * - Total
-     - 275526
+     - 275516
      - 240000
 
 The table gives the worst setup path of every stage in the units that set
@@ -420,12 +420,12 @@ end register.
      - End register
    * - S
      - ``eel_sched``
-     - 771.3
+     - 721.9
      - ``pipe_o`` (stage valid of R)
    * - S
      - ``eel_fetch``
-     - 364.4
-     - ``next_q`` (queue shift on a grant, from a stage flop of ``eel_sched``)
+     - 321.0
+     - ``head_q`` (queue shift on a grant, from a stage flop of ``eel_sched``)
    * - R
      - ``eel_regfile``
      - 577.2
@@ -456,7 +456,7 @@ end register.
      - ``e3_q``
    * - E3
      - ``eel_sched``
-     - 1319.6
+     - 1319.7
      - ``wake_w_q`` (from ``dmem_wake_i``)
    * - W
      - ``eel_du`` D1
@@ -489,7 +489,7 @@ end register.
 
 Every path across units keeps its allowances. The grant now runs from the
 summary flops of ``eel_fetch`` through the ``eel_sched`` hazard check and
-arbitration back into the ``eel_fetch`` select, two crossings, with 537.9 ps
+arbitration back into the ``eel_fetch`` select, two crossings, with 532.5 ps
 to spare. Before the move it ran from the scheduling configuration in
 ``eel_ctl`` through five crossings and was 86.5 ps short. The E1 slot enables
 and the E1 request permission keep their allowances with more than 880 ps to
@@ -511,7 +511,7 @@ misalignment of the other and crosses four or five boundaries.
      - Allowance (ps)
      - Units in order
    * - ``grant``
-     - 677.9
+     - 672.5
      - 2
      - 140
      - ``eel_fetch``, ``eel_sched``, ``eel_fetch``

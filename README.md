@@ -158,14 +158,14 @@ against the ISS modelling two threads.
 
 | Unit | Cells (`make synth`) | Budget |
 |---|---|---|
-| `eel_fetch` | 84785 | 30000, over |
-| `eel_sched` | 3924 | 10000 |
+| `eel_fetch` | 84715 | 30000, over |
+| `eel_sched` | 3984 | 10000 |
 | `eel_regfile` | 95609 | 110000 |
 | `eel_xu` X0, X1 | 23416, 23238 | 28000 each |
 | `eel_du` D0, D1 | 8048, 8098 | 9000 each |
 | `eel_flow` | 21384 | 15000, over |
 | `eel_ctl` | 7022 | 8000 |
-| total | 275526 | about 240000, over |
+| total | 275516 | about 240000, over |
 
 | Check | Result | Measured by |
 |---|---|---|
