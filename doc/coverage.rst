@@ -216,7 +216,7 @@ Results
 -------
 
 The figures below were measured by ``scripts/coverage.py``, the script behind
-``make coverage``. The data came from the four-thread core suite (586 runs of
+``make coverage``, run by ``.ci/run``. The data came from the four-thread core suite (650 runs of
 the directed cases, the random programs, and the injected, reset and
 measurement runs, all passed) and from every unit testbench: ``ctl`` (two and
 four threads), ``decode`` (decoder and fetch testbenches), ``du`` (with and
@@ -246,9 +246,9 @@ the points hit over the points counted, after exclusions.
      - 34 / 34
      - 100.0%
    * - fetch
-     - 172 / 172
+     - 176 / 176
      - 100.0%
-     - 324 / 324
+     - 338 / 338
      - 100.0%
    * - flow
      - 121 / 121
@@ -261,9 +261,9 @@ the points hit over the points counted, after exclusions.
      - 58 / 58
      - 100.0%
    * - sched
-     - 94 / 94
+     - 90 / 90
      - 100.0%
-     - 116 / 116
+     - 108 / 108
      - 100.0%
    * - xu
      - 178 / 178
@@ -273,7 +273,7 @@ the points hit over the points counted, after exclusions.
    * - total
      - 758 / 758
      - 100.0%
-     - 842 / 842
+     - 848 / 848
      - 100.0%
 
 Both totals meet the target, and no point is missed. The package and
@@ -303,29 +303,29 @@ as well.
    * - RTL cover point
      - Hits
    * - ``eel_fetch.FeDecodePassed``
-     - 25554
+     - 85945
    * - ``eel_fetch.FeFetchPassed``
-     - 43678
+     - 47070
    * - ``eel_flow.BranchRedirect``
-     - 32200
+     - 67394
    * - ``eel_flow.DoomedPacket``
-     - 666
+     - 791
    * - ``eel_flow.LoopBothEnds``
-     - 5977
+     - 36737
    * - ``eel_flow.NextPcMismatch``
-     - 6848
+     - 8448
    * - ``eel_flow.RedirectOwed``
-     - 3306
+     - 4044
    * - ``eel_flow_commit.IrqCancel``
-     - 117
+     - 119
    * - ``eel_flow_commit.IrqKeep``
-     - 524
+     - 3574
    * - ``eel_flow_commit.ParkEntry``
-     - 123
+     - 148
    * - ``eel_sched.IrqFastIssue``
-     - 688
+     - 3828
    * - ``eel_sched_irq.IrqParkEntry``
-     - 220
+     - 4895
 
 ``eel_flow_commit.IrqCancel`` is aimed at by the case ``i_irq_cancel``, in
 which interrupt lines rise at every distance from a packet that clears
