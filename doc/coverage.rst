@@ -216,14 +216,14 @@ Results
 -------
 
 The figures below were measured by ``scripts/coverage.py``, the script behind
-``make coverage``, run by ``.ci/run``. The data came from the four-thread core suite (650 runs of
-the directed cases, the random programs, and the injected, reset and
-measurement runs, all passed) and from every unit testbench: ``ctl`` (two and
-four threads), ``decode`` (decoder and fetch testbenches), ``du`` (with and
-without trace), ``flow`` (two and four threads), ``irq``, ``regfile`` (full,
-small and without trace), ``sched`` (two and four threads) and ``xu``. The
-two-thread runs of the core suite are left out, because the coverage build of
-the core testbench has four threads. The unit testbenches ran after the core
+``make coverage``, run by ``.ci/run``. The data came from the four-thread core
+suite (650 runs of the directed cases, the random programs, and the injected,
+reset and measurement runs, all passed) and from every unit testbench: ``ctl``
+(two and four threads), ``decode`` (decoder and fetch testbenches), ``du``
+(with and without trace), ``flow`` (two and four threads), ``irq``, ``regfile``
+(full, small and without trace), ``sched`` (two and four threads) and ``xu``.
+The two-thread runs of the core suite are left out, because the coverage build
+of the core testbench has four threads. The unit testbenches ran after the core
 suite, as many at a time as there were jobs. The line and branch figures are
 the points hit over the points counted, after exclusions.
 
