@@ -294,7 +294,7 @@ budget faults found.
        from those of the core timing.
      - ``syn/budget.py`` (0 problems) and ``syn/synth.sh --check-budgets``
        on the netlist of ``make synth``, and ``make synth-unit`` of
-       ``eel_sched`` (177.4 ps of setup slack). ``make pnr`` of every unit
+       ``eel_sched`` (200.8 ps of setup slack). ``make pnr`` of every unit
        with these budgets is not yet run.
    * - 25
      - ``eel_fetch`` laid out at two threads has a four-input grant select

@@ -566,12 +566,12 @@ layout adds hold buffers.
      - 2 (hold)
      - ``hd_q`` to ``imem_req_o`` (core output)
    * - ``eel_sched``
-     - 197.4
+     - 195.6
      - 6.2
      - 0
      - ``sched_cfg_i`` to ``perf_issue_tid_o``
    * - ``eel_regfile``
-     - 231.6
+     - 235.6
      - 19.3
      - 0
      - ``flow_res_i`` to ``opnd_o``
@@ -591,14 +591,14 @@ layout adds hold buffers.
      - 0
      - ``cmp_e1_i`` to ``en_e1_o``
    * - ``eel_ctl``
-     - 295.5
+     - 296.5
      - -32.5
      - 32 (hold)
      - ``dbg_rsp_i`` to ``aw_addr_q``
 
 ``make synth-unit UNIT=eel_sched`` synthesizes the scheduler alone (383
-endpoints) and times it with the same budgets. It meets them with 177.4 ps of
-setup slack, the worst path running from ``sched_cfg_i`` to ``grant_o``.
+endpoints) and times it with the same budgets. It meets them with 200.8 ps of
+setup slack, the worst path running from a stage flop to ``pipe_o``.
 Before the move the same run missed by 39.8 ps on 34 outputs, from
 ``head_pkt_i`` to ``vec_issue_o``. ``make synth-unit`` of the other units has
 not been run with the current budgets.
@@ -1071,10 +1071,13 @@ the TCM and the L2.
      - At least one data retry and one wake when the data retry rate is not
        zero, and one fetch retry when the fetch retry rate is not zero
 
-The list was run with ``make gatesim`` on the netlist of the closing
-synthesis (279498 cells, trace off), and every run passed with the figures
-below. The same runs on the netlist before the SCHED read fix and the cycle
-counter clear (279297 cells) gave the same figures. ``k_fir`` (four threads,
+The list was run on the netlist of the closing synthesis (275516 cells,
+trace off), each run as its own ``dv/gate/run.py --case`` with the case, mode,
+seed and rates of the list, so that the four ran side by side, and every run
+passed with the figures below. ``make gatesim`` on the netlist before the fix
+of the entry micro-op (275526 cells), and the same list on the netlists before
+the S select and the R packet register moved (279498 and 279297 cells), gave
+the same figures. ``k_fir`` (four threads,
 each with ``vfir`` in X0 and X1 beside doubleword loads and stores) was run
 on that earlier netlist alone in mode 1 with seed 12 and the rates of the
 ``k_sad`` runs, using ``--case``. It took 70 minutes on a loaded machine, so
