@@ -1079,7 +1079,7 @@ of the entry micro-op (275526 cells), and the same list on the netlists before
 the S select and the R packet register moved (279498 and 279297 cells), gave
 the same figures. ``k_fir`` (four threads,
 each with ``vfir`` in X0 and X1 beside doubleword loads and stores) was run
-on that earlier netlist alone in mode 1 with seed 12 and the rates of the
+on the netlist of 279297 cells alone in mode 1 with seed 12 and the rates of the
 ``k_sad`` runs, using ``--case``. It took 70 minutes on a loaded machine, so
 it is not in the list, and it has not been run in mode 0. Icarus compiles the netlist in under a
 minute and then simulates 130 to 260 cycles a minute, depending on the case
