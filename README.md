@@ -110,14 +110,16 @@ not hold thirty builds on disk. The four proofs run in parallel.
 
 Each figure is the wall time of one target, run in the order of the test
 command from a fresh clone in one build folder with an empty HOME, pinned to
-two cores with `taskset -c 0,1`. The tools were already installed, so the
-install step of `.ci/run` is not included. Layout runs, a synthesis and
-simulations of other work shared the remaining cores, so the figures are
-pessimistic. The whole of `.ci/run`, install check included, took 1126 s on six
-cores of the development machine (`taskset -c 2-7`) from a fresh clone with an
-empty HOME. The longest chain of `make test` and `make coverage`
-is the register file unit testbench, whose two configurations each build and
-then run 100,000 cycles one after the other.
+two cores with `taskset -c 0,1`, on the suite before the grant cases, the new
+soak shapes and the move of the S and R stages, with about 630 top-level runs.
+The suite now has 694, and the table has not been measured again on two
+cores. The tools were already installed, so the install step of `.ci/run` is
+not included. The whole of `.ci/run` on the current sources, install check
+included, took about 23 minutes on the eight cores of the development machine
+from a fresh clone with an empty HOME, beside a full synthesis, gate-level
+runs and a soak. The longest chain of `make test` and `make coverage` is the
+register file unit testbench, whose two configurations each build and then
+run 100,000 cycles one after the other.
 
 ## Features
 
@@ -166,6 +168,16 @@ against the ISS modelling two threads.
 | `eel_flow` | 21384 | 15000, over |
 | `eel_ctl` | 7022 | 8000 |
 | total | 275516 | about 240000, over |
+
+| Stage | Worst setup slack (`make synth`) | Where |
+|---|---|---|
+| S | 321.0 ps | grant of `eel_sched` into the queue shift of `eel_fetch` |
+| R | 577.2 ps | load data into the E1 operands of `eel_regfile` |
+| E1 | 754.7 ps | DU compare enable into `eel_flow` |
+| E2 | 1134.2 ps | `eel_xu` accumulate |
+| E3 | 1319.7 ps | data wake into `eel_sched` |
+| W | 735.8 ps | retry code into the commit enables of `eel_regfile` |
+| core outputs | 77.4 ps | fetch request address of `eel_fetch` |
 
 | Check | Result | Measured by |
 |---|---|---|
