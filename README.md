@@ -112,14 +112,14 @@ Each figure is the wall time of one target, run in the order of the test
 command from a fresh clone in one build folder with an empty HOME, pinned to
 two cores with `taskset -c 0,1`, on the suite before the grant cases, the new
 soak shapes and the move of the S and R stages, with about 630 top-level runs.
-The suite now has 694, and the table has not been measured again on two
-cores. The tools were already installed, so the install step of `.ci/run` is
-not included. The whole of `.ci/run` on the current sources, install check
-included, took about 23 minutes on the eight cores of the development machine
-from a fresh clone with an empty HOME, beside a full synthesis, gate-level
-runs and a soak. The longest chain of `make test` and `make coverage` is the
-register file unit testbench, whose two configurations each build and then
-run 100,000 cycles one after the other.
+The suite now has 694, and the table has not been measured again on two cores.
+The tools were already installed, so the install step of `.ci/run` is not
+included. The whole of `.ci/run` on the current sources, install check
+included, took 21 to 23 minutes in two runs on the eight cores of the
+development machine from a fresh clone with an empty HOME, beside a full
+synthesis, gate-level runs and a soak. The longest chain of `make test` and
+`make coverage` is the register file unit testbench, whose two configurations
+each build and then run 100,000 cycles one after the other.
 
 ## Features
 
