@@ -116,10 +116,10 @@ The suite now has 694, and the table has not been measured again on two cores.
 The tools were already installed, so the install step of `.ci/run` is not
 included. The whole of `.ci/run` on the current sources, install check
 included, took 21 to 23 minutes in two runs on the eight cores of the
-development machine from a fresh clone with an empty HOME, beside a full
-synthesis, gate-level runs and a soak. The longest chain of `make test` and
-`make coverage` is the register file unit testbench, whose two configurations
-each build and then run 100,000 cycles one after the other.
+development machine from a fresh clone with an empty HOME, the longer one
+beside a full synthesis, gate-level runs and a soak. The longest chain of `make
+test` and `make coverage` is the register file unit testbench, whose two
+configurations each build and then run 100,000 cycles one after the other.
 
 ## Features
 
