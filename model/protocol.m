@@ -17,6 +17,11 @@ const
 
   STREAK_BOUND : 1;
 
+  -- interrupt requests of the reserved thread per run
+  ENTRY_IRQS : 1;
+  ENTRY_HOLD : true;
+  STREAK_KEPT_ON_ABANDON : false;
+
 type
   tid_t : 0..NUM_THREADS-1;
   owner_t : 0..NUM_THREADS;
@@ -28,6 +33,7 @@ type
   streak_t : 0..STREAK_BOUND+1;
 
   code_t : enum { RSP_OK, RSP_RETRY };
+  irq_t : enum { IRQ_IDLE, IRQ_DUE, IRQ_SENT };
 
   state_t : enum {
     TS_READY,
@@ -84,6 +90,10 @@ var
   memops : 0..NUM_THREADS*ITERATIONS;
   streak : array [tid_t] of streak_t;
   blocked_in_hold : array [tid_t] of boolean;
+
+  -- interrupt entry of the reserved thread
+  irq : irq_t;
+  irqs_left : 0..ENTRY_IRQS;
 
 -- packet requests
 
@@ -283,6 +293,17 @@ begin
   end;
 end;
 
+function entry_held(t : tid_t) : boolean;
+begin
+  return ENTRY_HOLD & RESERVED != NO_THREAD & irq = IRQ_DUE
+         & t = (RESERVED + 1) % NUM_THREADS;
+end;
+
+function issue_stopped(t : tid_t) : boolean;
+begin
+  return t = RESERVED & irq != IRQ_IDLE;
+end;
+
 procedure clear_entry(t : tid_t);
 begin
   for p : port_t do
@@ -315,10 +336,30 @@ begin
   end;
 end;
 
+-- a parked packet, or a woken one not yet re-issued, is dropped and fetched again
+procedure abandon(t : tid_t);
+begin
+  alias c : core[t] do
+    clear_entry(t);
+    c.replay := false;
+    undefine c.row1;
+    c.woken := false;
+    c.wake_rec := false;
+    c.st := TS_READY;
+  end;
+
+  -- the re-fetched packet starts a new run of attempts
+  if !STREAK_KEPT_ON_ABANDON then
+    streak[t] := 0;
+    blocked_in_hold[t] := false;
+  end;
+end;
+
 ruleset t : tid_t; row : row_t; random0 : boolean; random1 : boolean do
   rule "issue packet"
     core[t].st = TS_READY
-    & (core[t].pc != 0 | !held(t))
+    & !issue_stopped(t)
+    & (core[t].pc != 0 | (!held(t) & !entry_held(t)))
     & (RANDOM_RETRY | (!random0 & !random1))
     & ((core[t].pc = 1 & !core[t].replay) | row = 0)
   ==>
@@ -399,7 +440,12 @@ ruleset t : tid_t do
         end;
       end;
 
-      if retried then
+      if retried & t = RESERVED & irq != IRQ_IDLE then
+        -- the packet takes the entry in its own W instead of parking
+        assert store_count[t] = 0 "store performed by a parking packet";
+        abandon(t);
+        irq := IRQ_IDLE;
+      elsif retried then
         assert store_count[t] = 0 "store performed by a parking packet";
         for p : port_t do
           if c.sent[p] & rsp[t][p].code = RSP_OK then
@@ -473,6 +519,38 @@ ruleset t : tid_t do
   end;
 end;
 
+-- interrupt entry of the reserved thread
+
+rule "interrupt request"
+  RESERVED != NO_THREAD & irq = IRQ_IDLE & irqs_left > 0
+  & exists t : tid_t do t = RESERVED & core[t].st != TS_DONE end
+==>
+begin
+  irq := IRQ_DUE;
+  irqs_left := irqs_left - 1;
+end;
+
+ruleset t : tid_t do
+  rule "entry micro-op"
+    t = RESERVED & irq = IRQ_DUE
+    & (core[t].st = TS_READY | core[t].st = TS_PARKED | core[t].st = TS_UNLOCK
+       | core[t].st = TS_DONE | (core[t].st = TS_WAIT & core[t].pc != 0))
+  ==>
+  begin
+    if core[t].st = TS_PARKED | (core[t].st = TS_READY & core[t].woken) then
+      abandon(t);
+    end;
+    irq := IRQ_SENT;
+  end;
+
+  rule "entry taken"
+    t = RESERVED & irq = IRQ_SENT & (core[t].st = TS_READY | core[t].st = TS_DONE)
+  ==>
+  begin
+    irq := IRQ_IDLE;
+  end;
+end;
+
 rule "finished"
   forall t : tid_t do core[t].st = TS_DONE end
 ==>
@@ -506,6 +584,8 @@ begin
   mem[1] := 0;
   lock_owner := NO_THREAD;
   memops := 0;
+  irq := IRQ_IDLE;
+  irqs_left := ENTRY_IRQS;
 end;
 
 -- properties
@@ -553,3 +633,28 @@ invariant "lock starvation bound"
 
 liveness "every thread can finish"
   forall t : tid_t do core[t].st = TS_DONE end;
+
+liveness "interrupt entry is taken"
+  irq = IRQ_IDLE;
+
+-- the covers are met trivially in runs that cannot reach them
+cover "entry hold stops a memop first pass"
+  RESERVED = NO_THREAD | ENTRY_IRQS = 0 | !ENTRY_HOLD
+  | exists t : tid_t do
+      entry_held(t) & core[t].st = TS_READY & core[t].pc = 0 & !held(t)
+    end;
+
+cover "entry abandons a parked or woken packet"
+  RESERVED = NO_THREAD | ENTRY_IRQS = 0
+  | (irq = IRQ_DUE
+     & exists t : tid_t do
+         t = RESERVED & (core[t].st = TS_PARKED | (core[t].st = TS_READY & core[t].woken))
+       end);
+
+cover "packet takes the entry in its own W"
+  RESERVED = NO_THREAD | ENTRY_IRQS = 0
+  | (irq != IRQ_IDLE
+     & exists t : tid_t do
+         t = RESERVED & core[t].st = TS_WAIT
+         & exists p : port_t do rsp[t][p].valid & rsp[t][p].code = RSP_RETRY end
+       end);

@@ -16,6 +16,7 @@ done
 runs=(
   "protocol|protocol|pass|"
   "protocol_reserved|protocol|pass|RESERVED : 1;"
+  "protocol_reserved_spurious|protocol|pass|RESERVED : 1;SPURIOUS_WAKE : true;"
   "protocol_spurious|protocol|pass|SPURIOUS_WAKE : true;"
   "protocol_no_hold|protocol|lock starvation bound|HOLD_RULE : false;"
   "protocol_bound_0|protocol|lock starvation bound|STREAK_BOUND : 0;"
@@ -24,6 +25,8 @@ runs=(
   "protocol_unlock_wake_late|protocol|lock starvation bound|UNLOCK_WAKE_PROMPT : false;"
   "protocol_hold_on_replay|protocol|deadlock|HOLD_EXEMPTS_REPLAY : false;"
   "protocol_no_conflict_wake|protocol|no lost wake|CONFLICT_WAKE : false;"
+  "protocol_no_entry_hold|protocol|pass|RESERVED : 1;ENTRY_HOLD : false;"
+  "protocol_streak_kept_on_abandon|protocol|lock starvation bound|RESERVED : 1;STREAK_KEPT_ON_ABANDON : true;"
   "replay|replay|pass|"
   "replay_no_lock|replay|pass|LOCK_THREAD : false;"
   "replay_spurious|replay|pass|SPURIOUS_WAKE : true;"
