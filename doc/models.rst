@@ -14,8 +14,11 @@ models are not part of CI.
 
 Each run sets model constants by replacing their lines in a copy of the model.
 The design runs must find no error. The other runs switch one rule off or
-break it on purpose, and must fail with the named property. Logs with the full
-counterexample traces are left in ``build/model/<run>.log``, and
+break it on purpose, and must fail with the named property. The one exception
+is ``protocol_no_entry_hold``, which must find no error for the reason given
+under Interrupt entry. A cover that is never met counts as an error in rumur,
+so a run that must find no error also fails when a cover is missed. Logs with
+the full counterexample traces are left in ``build/model/<run>.log``, and
 ``model/cycles.py <log>`` prints a replay-model trace as one line per cycle
 (thread state, the packet in each stage with its port answers, the bank lock
 and the registered decision).
@@ -76,10 +79,57 @@ The model checks:
 * no lost wake: a PARKED thread always has a wake in flight or waits on a bank
   locked by the other thread (with spurious wakes off),
 * memop starvation: a thread is blocked during at most ``STREAK_BOUND`` lock
-  holds in a row by a non-reserved owner.
+  holds in a row by a non-reserved owner,
+* interrupt entry: from every state the pending interrupt of the reserved
+  thread can still be taken (liveness), and three covers must be met, a memop
+  first pass stopped by the entry hold alone, an entry that abandons a parked
+  or woken packet, and a packet that takes the entry in its own W.
 
 With the hold rule on, the bound is 1. A thread that meets the lock is never
 blocked by a second hold before one of its attempts finds the bank free.
+
+Interrupt entry
+~~~~~~~~~~~~~~~
+
+In runs with a reserved thread, that thread gets one interrupt request per run
+(``ENTRY_IRQS``) at any step before it finishes, with IE set. From the request
+until the entry is taken it issues nothing. The entry micro-op is sent when
+the thread has no memop first pass in flight and is not waiting for its write
+pass. Sending it abandons a parked packet, or a woken packet that has not been
+re-issued, which clears the replay entry and the woken state. A packet of the
+thread that is answered RETRY while the request is pending takes the entry in
+its own W instead of parking. The handler makes no access, and the thread then
+fetches the interrupted packet again.
+
+From the request until the micro-op is sent, the memop first passes of the
+thread after the reserved one in turn order are held (the entry hold,
+``ENTRY_HOLD``). The entry hold also applies to the woken re-issue of a
+parked first pass, which the memop hold exempts.
+
+The entry hold is placed in the protocol model because it is a hold on memop
+first passes between threads, next to the memop hold, and only the protocol
+model has two threads, a reserved thread and the memop hold. The replay model
+has one core thread and no turns. The protocol model checks that the hold
+always ends, that it cannot deadlock with the memop hold, and that the memory
+rules and the starvation bound still hold when an entry abandons a packet.
+
+The hold exists to keep the turn after the reserved thread's turn free of a
+write pass of the next thread, so that the handler issues within 12 cycles of
+the line. Neither model has turns or a cycle count, so neither can show that
+failure. With the hold off, ``protocol_no_entry_hold`` reaches the same states
+as ``protocol_reserved`` and finds no error, because every order of steps that
+the hold forbids is also reached by raising the request after the first pass.
+A property stating that no first pass of the next thread issues while the
+micro-op is due would only restate the rule, so none was added. The 12-cycle
+bound is asserted by ``IrqLatency`` of ``eel_sched`` (microarchitecture
+document, Interrupts and debug access).
+
+Neither model has branches, E1 redirects or the owed redirect of
+``eel_flow``, so neither represents an entry micro-op doomed by an owed
+redirect of its own thread. In the protocol model a micro-op that has been
+sent always takes the entry, as under the rule in which the micro-op's W
+redirect outranks and clears the owed one. The replay model's interrupt
+abandons a parked packet directly and sends no micro-op.
 
 Replay model
 ------------
@@ -186,9 +236,11 @@ Results
 -------
 
 States are those of the search with one thread. Time is the wall-clock time
-of the whole run (rumur, the C compiler and the search), with two runs in
-parallel on the eight-core build machine. The search alone takes at most
-22 seconds (``protocol_spurious``).
+of the whole run (rumur 2025.02.02, the C compiler and the search), with two
+runs in parallel on the eight-core build machine while other jobs kept its
+load average between 10 and 13. The search alone takes at most 34 seconds
+(``protocol_reserved_spurious``). The runs that were in the table before the
+interrupt entry was added give the same state counts as before.
 
 .. list-table::
    :header-rows: 1
@@ -202,129 +254,144 @@ parallel on the eight-core build machine. The search alone takes at most
      - design
      - no error
      - 70,579
-     - 11
+     - 5
    * - protocol_reserved
-     - thread 1 reserved
+     - thread 1 reserved, one interrupt
      - no error
-     - 62,107
-     - 10
+     - 228,338
+     - 11
+   * - protocol_reserved_spurious
+     - thread 1 reserved, spurious wakes on
+     - no error
+     - 768,696
+     - 37
    * - protocol_spurious
      - spurious wakes on
      - no error
      - 246,440
-     - 28
+     - 15
    * - protocol_no_hold
      - no hold rule
      - starvation bound
      - 8,124
-     - 7
+     - 3
    * - protocol_bound_0
      - bound 0
      - starvation bound
      - 5
-     - 7
+     - 4
    * - protocol_hold_late
      - hold ignores a wake recorded before the W decision
      - starvation bound
      - 8,127
-     - 7
+     - 4
    * - protocol_hold_registered
      - hold waits for the registered park
      - starvation bound
      - 8,126
-     - 9
+     - 3
    * - protocol_unlock_wake_late
      - unlock wake delayed
      - starvation bound
      - 10,922
-     - 6
+     - 4
    * - protocol_hold_on_replay
      - hold also applies to a woken memop replay
      - deadlock
      - 861
-     - 7
+     - 4
    * - protocol_no_conflict_wake
      - no wake after a conflict retry
      - lost wake
      - 285
-     - 6
+     - 4
+   * - protocol_no_entry_hold
+     - thread 1 reserved, no entry hold
+     - no error
+     - 228,338
+     - 15
+   * - protocol_streak_kept_on_abandon
+     - thread 1 reserved, streak kept across an abandon
+     - starvation bound
+     - 21,353
+     - 5
    * - replay
      - design
      - no error
      - 8,969
-     - 8
+     - 5
    * - replay_no_lock
      - no lock thread
      - no error
      - 3,503
-     - 6
+     - 4
    * - replay_spurious
      - spurious wakes on
      - no error
      - 9,991
-     - 8
+     - 4
    * - replay_wake_any_request
      - wake record reset by any request
      - lost wake
      - 470
-     - 7
+     - 3
    * - replay_entry_kept
      - entry not cleared on exception
      - entry feeds another packet
      - 7,188
-     - 6
+     - 4
    * - replay_retry_beats_error
      - RETRY beats ERROR
      - ERROR packet parks
      - 228
-     - 6
+     - 4
    * - replay_retry_beats_error_hang
      - RETRY beats ERROR, priority check off
      - lost wake
      - 5,093
-     - 7
+     - 3
    * - replay_entry_any_packet
      - done bits used by any packet
      - entry cleared before use
      - 2,599
-     - 7
+     - 4
    * - replay_no_store_rule
      - no store rule
      - store by a removed packet
      - 1,711
-     - 6
+     - 3
    * - replay_gate_writes_only
      - only stores and write-unlocks gated in E2
      - lock held only ahead of a write-unlock
      - 5,157
-     - 8
+     - 3
    * - replay_gate_reads_only
      - only loads and lock-reads gated in E2
      - store by a removed packet
      - 2,965
-     - 5
+     - 4
    * - replay_entry_late
      - entry written from the port in the cycle after W
      - replay returns another packet's data
      - 2,555
-     - 6
+     - 4
    * - replay_wake_after_w_ignored
      - registered park ignores a wake of its own cycle
      - lost wake
      - 447
-     - 6
+     - 3
    * - replay_mwr_kept
      - write micro-op kept when its first pass is removed
      - packet in flight while parked
      - 5,485
-     - 7
+     - 4
    * - replay_kill_spares_r
      - registered decision does not remove the packet in R
      - packet in flight while parked
      - 449
-     - 6
+     - 3
 
-The whole script takes about 100 seconds.
+The whole script took 87 seconds.
 
 Decisions
 ---------
@@ -344,9 +411,10 @@ testbench must follow them.
    its E2 to its W, and also in the cycle after W, in which the registered
    decision parks the thread. A wake in that cycle keeps the thread running.
 #. The hold on new memop first passes counts a thread as woken from the cycle
-   its wake is recorded, while its packet is still between E2 and W and in the
-   cycle of the registered decision, and until the thread re-issues the packet
-   or the packet commits.
+   after its wake is recorded, while its packet is still between E2 and W and
+   in the cycle of the registered decision, and until the thread re-issues the
+   packet or the packet commits. The protocol model has no cycles and counts
+   the thread from the step in which the wake is recorded.
 #. A woken thread may re-issue its own parked memop first pass while another
    thread is also woken. Without this exemption two woken threads with memops
    hold each other forever.
@@ -369,11 +437,11 @@ testbench must follow them.
    decision of its thread. Gating only the writes leaves a lock-read of a
    removed first pass in flight, and gating only the reads lets a store of a
    removed packet through.
-
-Note that the wake sentence of the interface ("in the cycle after the request,
-with the RETRY response") reads as if the RETRY response came one cycle after
-the request. It comes two cycles later, and the models allow the wake from the
-cycle after the request onward.
+#. An interrupt entry that abandons a parked or woken packet ends the woken
+   state of its thread, so the memop hold no longer counts the thread, and the
+   owner may lock the bank again while the handler runs. The starvation bound
+   therefore counts from the packet fetched again after the handler. Counted
+   across the abandon, the bound fails (``protocol_streak_kept_on_abandon``).
 
 Counterexamples
 ---------------
@@ -407,6 +475,13 @@ neither re-issues.
 
 No conflict wake. The two loads of packet 1 meet in different rows, port 1
 is retried, and the thread parks with no wake on its way.
+
+Streak kept across an abandon. Thread 1 is reserved. Its memop first pass
+meets the lock of thread 0, and the unlock wake is recorded before its RETRY
+response. Thread 0 runs packets 1 and 2. The interrupt request comes, and the
+first pass of thread 1 takes the entry in its own W instead of parking, so
+thread 1 no longer counts as woken. Thread 0 locks W with its next memop, and
+thread 1 meets this second hold when it fetches the memop again.
 
 Wake record reset by any request. Packet 0 (S at 0) is retried on port 1 in
 E2 at 3, and its wake arrives at 4 while it is in E3. Packet 1 (S at 2) sends
@@ -487,6 +562,10 @@ stays in flight while the thread is PARKED.
    * - protocol_no_conflict_wake
      - Two loads of one packet in different rows of one bank, and the thread
        is woken and commits.
+   * - protocol_streak_kept_on_abandon
+     - A memop first pass of the reserved thread, retried on the lock of
+       another thread, takes an interrupt entry in its W, and after the
+       handler returns the memop commits after at most one more hold.
    * - replay_wake_any_request
      - A retried load packet followed at distance 2 by a load packet, with
        the wake given while the retried packet is in E3.
@@ -524,14 +603,16 @@ stays in flight while the thread is PARKED.
 Limits
 ------
 
-The protocol model does not contain ERROR answers, the L2, interrupts, halt
-or single step. It keeps at most one packet of each thread in flight, which is
-exact for its program because every pair of neighbouring packets contains a
-store or a memop. It has no cycle timing, so a lock can be held for any number
-of steps and the owner can run other packets between the RETRY and the W
-decision of another thread, or between that decision and the registered park.
-It checks memops only with the add operation and runs the program twice per
-thread.
+The protocol model does not contain ERROR answers, the L2, halt, single step,
+debug access or interrupts of threads other than the reserved one. Its
+interrupt handler makes no access, IE is always set, and the request can be
+neither cancelled nor raised a second time in a run. It keeps at most one
+packet of each thread in flight, which is exact for its program because every
+pair of neighbouring packets contains a store or a memop. It has no cycle
+timing, so a lock can be held for any number of steps and the owner can run
+other packets between the RETRY and the W decision of another thread, or
+between that decision and the registered park. It checks memops only with the
+add operation and runs the program twice per thread.
 
 The replay model contains one core thread, no register hazards or bypass, no
 branches and no L2 fills (an injected RETRY with a later wake stands for
