@@ -184,7 +184,7 @@ against the ISS modelling two threads.
 | Proofs of the reservation bound, the scoreboard and commit atomicity (two threads, eight registers), each failing on its planted fault | 4 of 4 pass | `make formal` (`doc/formal.rst`) |
 | Line and branch coverage over the unit and top-level tests, with exclusions | lines 100.0% (758), branches 100.0% (848), all 38 test-plan and 12 design cover points hit | `make coverage` (`doc/coverage.rst`) |
 | Mutation table of 30 deliberate test bugs | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` (`doc/mutants.rst`) |
-| Murphi models of the memory protocol and the replay pipeline with the registered W decision | 25 of 25 runs give their expected result | `make model` (`doc/models.rst`) |
+| Murphi models of the memory protocol and the replay pipeline with the registered W decision, the reserved thread's interrupt entry and the entry hold | 28 of 28 runs give their expected result | `make model` (`doc/models.rst`) |
 | Random soak over new seeds in sixteen program shapes, both modes, with injection, control traffic and resets | 2560 programs, 22240 runs, 22239 passed, 1 failed on the interrupt latency of the reserved thread (13 cycles, `soak_6001722`, reduced to `i_irq_register_jump`, which passes since the fix of the entry micro-op; that campaign ran before the S and R stages moved); on the current sources 160 programs, 1390 runs, all passed | `make soak SOAK_FIRST=6000000 SOAK_SEEDS=160` in 16 steps and `make soak SOAK_FIRST=6100000 SOAK_SEEDS=160` (`dv/tb/README.rst`) |
 
 ## Known issues
@@ -247,7 +247,7 @@ unit, which the layout item below does not meet.
   no bank conflicts, L2 misses or locks, and `k_fir` has been run on the
   netlist in one mode only, outside the list of `make gatesim`.
 - The protocol and replay models leave out parts of the design, which
-  `doc/models.rst` lists. `make model` has not been run since the last changes
-  of the RTL. They did not change the modelled protocols, but the hold of
-  memop first passes while the reserved thread's entry micro-op is due is not
-  in the protocol model.
+  `doc/models.rst` lists. Neither model has cycles or turns, so the entry hold
+  is modelled but the 12-cycle latency it protects is not, and the run with the
+  hold off gives no error. That bound is checked by `IrqLatency` in
+  `eel_sched` in every simulation.
