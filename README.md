@@ -205,16 +205,18 @@ unit, which the layout item below does not meet.
   per-path budgets of the sources before the move (routed, no DRC violation,
   WC +207.5 ps setup and +57.3 ps hold, BC +276.0 ps and +35.0 ps), which its
   unchanged ports make a useful check of the budgets but not a sign-off.
-- The interrupt latency of the reserved thread can exceed the bound of 12
-  cycles in dynamic mode, by the worst case worked out in
-  `doc/microarchitecture.rst` (Interrupts) and not yet produced in
-  simulation. When three other threads take the redirect port of `eel_flow`
-  in the four cycles before the reserved thread's entry micro-op reaches E1,
-  the micro-op is doomed by the reserved thread's own owed redirect, leaves W
-  with no decision and is sent again, and the handler packet issues at p+12,
-  where p, the first own turn from cycle 2 on, is 2 to 5. `eel_sched` does
-  not see the owed redirect, so a fix needs `eel_flow` to exempt the entry
-  micro-op or to export the owed bit. Interleaved mode keeps the bound.
+- The reserved thread's interrupt entry fails under redirect traffic of other
+  threads (`dv/tests/known_issues.txt`). In both modes, when two other threads
+  park in W while a taken branch of the reserved thread issued just after its
+  line rose is in E1 and E2, the branch's redirect loses the port twice and
+  removes the entry micro-op sent in the next own turn. The micro-op is sent
+  again four cycles later and the handler issues 13 cycles after the rise
+  (`i_irq_branch_parks`, `i_irq_park_sweep`). In dynamic mode, when three
+  other threads take the port in the four cycles from the E1 of that branch,
+  the owed redirect dooms the entry micro-op after the handler packet has
+  already issued from the vector buffer. The handler then runs with no entry,
+  the entry is taken later with ELR at the handler's rte, and the thread hangs
+  (`i_irq_branch_doomed`, `i_irq_redirect_sweep`, `i_irq_redirect_spacing`).
 - Two units are over their cell budgets (`make synth`, `doc/synthesis.rst`).
   `eel_fetch` has 84.8k cells against 30k: its four thread front ends take
   about 12k each (six 128-bit lines, the loop start lines and 32-bit loop
