@@ -46,7 +46,8 @@ run_units() {
       sta -no_init -no_splash -exit "$root/syn/units.tcl" \
       >"$out/$mode/${instance//[^A-Za-z0-9_]/_}.log" 2>&1 &
   done < <(sort -t $'\t' -k1,1 "$out/sta_units.tsv" | awk -F'\t' '$1 == "u_fetch"' ;
-           sort -t $'\t' -k1,1 "$out/sta_units.tsv" | awk -F'\t' '$1 != "u_fetch"')
+           sort -t $'\t' -k1,1 "$out/sta_units.tsv" | awk -F'\t' '$1 != "u_fetch"' ;
+           cat "$out/sta_nested.tsv")
   while [ -n "$(jobs -rp)" ]; do
     wait -n || failed=1
   done
@@ -54,7 +55,7 @@ run_units() {
 }
 
 if [ "$option" = --check-budgets ]; then
-  if [ "$top" != eel_core ] || [ ! -s "$out/sta_units.tsv" ]; then
+  if [ "$top" != eel_core ] || [ ! -s "$out/sta_units.tsv" ] || [ ! -s "$out/sta_nested.tsv" ]; then
     echo "synth: --check-budgets needs the full-core timing in $out" >&2
     exit 1
   fi
@@ -221,6 +222,140 @@ proc pin_timing {pin} {
   return [list $late [expr {$required - $late}] $early [expr {$early - $needed}]]
 }
 
+# Units laid out alone inside another unit. Their boundary is a crossing of
+# its own, which the net of a port bit may share with the boundary of the
+# outer unit, so they are timed from the paths through their ports instead.
+set nested_units {u_fetch/u_issue}
+
+# the layout regions that hold a pin, outermost first, none for the top
+proc region_of {units nested pin} {
+  set unit [unit_of $units $pin]
+  if {$unit eq "port" || $unit eq "top"} {
+    return {}
+  }
+  set name [get_full_name $pin]
+  set chain [list $unit]
+  foreach inner $nested {
+    if {[string first $inner/ $name] == 0} {
+      lappend chain $inner
+    }
+  }
+  return $chain
+}
+
+# boundaries between two regions, two units side by side sharing one
+proc region_crossings {from to} {
+  set common 0
+  while {$common < [llength $from] && $common < [llength $to]
+         && [lindex $from $common] eq [lindex $to $common]} {
+    incr common
+  }
+  set count [expr {[llength $from] + [llength $to] - 2 * $common}]
+  return [expr {$common == 0 ? $count - 1 : $count}]
+}
+
+# crossings of a path up to and including the one at the boundary of the
+# instance, and in all
+proc nested_crossings {units nested instance pins} {
+  set previous {}
+  set total 0
+  set at -1
+  foreach pin $pins {
+    set region [region_of $units $nested $pin]
+    if {$region eq {}} {
+      continue
+    }
+    set inside [expr {[lindex $region end] eq $instance}]
+    if {$previous ne {} && $region ne $previous} {
+      incr total [region_crossings $previous $region]
+      if {$inside != $was_inside && $at < 0} {
+        set at $total
+      }
+    }
+    set previous $region
+    set was_inside $inside
+  }
+  return [list $at $total]
+}
+
+# Every port bit of a nested unit, timed at the cells across its boundary:
+# the latest arrival and earliest required time of the loads inside for an
+# input and outside for an output, their hold timing, and the crossings of
+# the worst path through those loads.
+proc write_nested_boundary {file nested} {
+  set units [unit_names]
+  set stream [open $file w]
+  foreach instance $nested {
+    foreach pin [get_pins -of_objects [get_cells $instance]] {
+      set direction [get_property $pin direction]
+      set net [get_nets -of_objects $pin]
+      set driver ""
+      set kind none
+      set loads {}
+      if {$net ne ""} {
+        set connected [$net connected_pin_iterator]
+        while {[$connected has_next]} {
+          set other [$connected next]
+          set name [get_full_name $other]
+          set way [get_property $other direction]
+          set top [expr {[string first / $name] < 0}]
+          if {[$other is_leaf] && $way eq "output"} {
+            set driver $other
+            set kind [get_full_name [get_cells -of_objects $other]]
+          } elseif {$top && $way eq "input"} {
+            set driver $other
+            set kind port
+          } elseif {$top && $way eq "output"} {
+            set output 1
+          } elseif {[$other is_leaf] && $way eq "input"} {
+            set inside [expr {[string first $instance/ $name] == 0}]
+            if {$inside == ($direction eq "input")} {
+              lappend loads $other
+            }
+          }
+        }
+        $connected finish
+      }
+      if {[info exists output]} {
+        set kind "$kind core_output"
+        unset output
+      }
+      set late -1e30
+      set required 1e30
+      set early 1e30
+      set needed -1e30
+      foreach load $loads {
+        set times [pin_timing $load]
+        if {[llength $times]} {
+          lassign $times arrival slack first hold
+          set late [expr {max($late, $arrival)}]
+          set required [expr {min($required, $arrival + $slack)}]
+          set early [expr {min($early, $first)}]
+          set needed [expr {max($needed, $first - $hold)}]
+        }
+      }
+      set timing {- - - - - -}
+      if {$kind ne "port" && $late > -1e29 && $early < 1e29} {
+        set paths [find_timing_paths -through $loads -path_delay max -group_path_count 1 \
+                     -endpoint_path_count 1]
+        if {[llength $paths]} {
+          set points {}
+          foreach point [get_property [lindex $paths 0] points] {
+            lappend points [$point pin]
+          }
+          lassign [nested_crossings $units $nested $instance $points] at total
+          set timing [list $late [expr {$required - $late}] $early [expr {$early - $needed}] \
+                        $at $total]
+        }
+      }
+      set driver_name [expr {$driver eq "" ? "-" : [get_full_name $driver]}]
+      puts $stream [join [concat [list [get_full_name $pin] $direction $driver_name $kind] \
+                            $timing] "\t"]
+    }
+  }
+  close $stream
+}
+
 # every unit port bit, with the timing of the pin that drives its net and the
 # unit crossings of the worst path that arrives there
 proc write_boundary {file} {
@@ -298,6 +433,13 @@ if {$env(STA_TOP) eq "eel_core"} {
   set stream [open $out/sta_units.tsv w]
   dict for {instance module} [unit_names] {
     puts $stream "$instance\t$module"
+  }
+  close $stream
+
+  write_nested_boundary $out/sta_nested_boundary.tsv $nested_units
+  set stream [open $out/sta_nested.tsv w]
+  foreach instance $nested_units {
+    puts $stream "$instance\t[get_property [get_cells $instance] ref_name]"
   }
   close $stream
 
