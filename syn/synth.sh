@@ -70,6 +70,13 @@ fi
 
 rm -f "$out"/sta_*.txt "$out"/sta_*.tsv "$out"/summary.txt
 
+# The flow does not see a change of the top or its parameters and would keep
+# the netlist of the last run, so the folder of a run with others is cleared.
+stamp="$top $params"
+if [ "$option" != --timing-only ] && [ "$(cat "$out/params.txt" 2>/dev/null)" != "$stamp" ]; then
+  rm -rf "$out/orfs"
+fi
+
 # synthesis
 start=$(date +%s)
 if [ "$option" = --timing-only ]; then
@@ -79,6 +86,7 @@ elif ! make "${flow_args[@]}" synth >"$out/flow.log" 2>&1; then
   echo "synth: the flow failed, see $out/flow.log" >&2
   exit 1
 else
+  echo "$stamp" >"$out/params.txt"
   echo "synth: synthesis took $(($(date +%s) - start)) s"
 fi
 
