@@ -97,9 +97,10 @@ synth-unit:
 
 # layout unit by unit, run outside CI, for example make pnr PNR_UNITS=eel_du;
 # PNR_STAGE=grt stops after global routing and reports timing with the
-# parasitics of the global routes, which is no sign-off
+# parasitics of the global routes, which is no sign-off, and PNR_STAGE=synth
+# or floorplan stops there to check the set-up of a unit
 .PHONY: pnr
-PNR_UNITS ?= eel_ctl eel_du eel_sched eel_flow eel_xu eel_fetch eel_regfile
+PNR_UNITS ?= eel_ctl eel_du eel_sched eel_flow eel_xu eel_fetch_issue eel_fetch eel_regfile
 PNR_CORES ?= 2
 PNR_STAGE ?= finish
 pnr:

@@ -45,6 +45,9 @@ EEL_LAYOUT_PARAMS_eel_fetch = NUM_THREADS 4
 EEL_LAYOUT_PARAMS_eel_sched = NUM_THREADS 4
 EEL_LAYOUT_PARAMS_eel_flow = NUM_THREADS 4
 EEL_LAYOUT_PARAMS_eel_ctl = NUM_THREADS 4
+# The S select and R packet register of eel_fetch are laid out alone as well.
+# The module has no parameters and is always built for four threads.
+EEL_LAYOUT_PARAMS_eel_fetch_issue =
 
 # Units with more ports than the die edge holds at the default two tracks
 # apart place their pins one track apart, or take a larger die.
@@ -52,6 +55,13 @@ EEL_LAYOUT_UTIL_eel_sched = 20
 EEL_LAYOUT_PINS_eel_flow = -min_distance 1 -min_distance_in_tracks
 EEL_LAYOUT_PINS_eel_fetch = -min_distance 1 -min_distance_in_tracks
 EEL_LAYOUT_PINS_eel_regfile = -min_distance 1 -min_distance_in_tracks
+
+# eel_fetch_issue has 2946 ports on 511 um2 of cells. The edge of a die for
+# 50% utilization has about 2840 tracks, too few even one track apart, so its
+# pins are placed one track apart on a die for 25% utilization, whose edge
+# has 3935 tracks.
+EEL_LAYOUT_UTIL_eel_fetch_issue = 25
+EEL_LAYOUT_PINS_eel_fetch_issue = -min_distance 1 -min_distance_in_tracks
 
 ifeq ($(EEL_LAYOUT),1)
 export EEL_LAYOUT

@@ -21,6 +21,15 @@ STAGE_LOGS = [
     "5_3_fillcell.log", "6_1_fill.log", "6_report.log",
 ]
 
+# the last log and result of a run stopped to check the set-up of a unit
+SETUP_STAGES = {
+    "synth": ("1_2_yosys.log", "1_synth.odb"),
+    "floorplan": ("2_4_floorplan_pdn.log", "2_floorplan.odb"),
+}
+
+# The pins are placed on M4 and M5, whose tracks are 48 nm apart.
+PIN_PITCH = 0.048
+
 # sections of the final report and the one line each must hold
 FINISH_SECTIONS = {
     "report_tns": r"tns max (-?[\d.]+)",
@@ -168,6 +177,67 @@ def check_stages(logs, last):
             raise ReportError(f"stage {name[:-4]} did not run")
 
 
+def top_ports(netlist, unit):
+    """Port bits of the top module of a Yosys netlist."""
+    match = re.search(rf"^module {re.escape(unit)}\b.*?^endmodule", netlist, re.M | re.S)
+    if not match:
+        raise ReportError(f"no module {unit} in the netlist")
+    bits = 0
+    for high, low in re.findall(r"^\s*(?:input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?\S+;",
+                                match.group(0), re.M):
+        bits += abs(int(high) - int(low)) + 1 if high else 1
+    return bits
+
+
+def setup_report(args, unit):
+    """A run stopped after synthesis or floorplan, to check the set-up of a unit.
+
+    After floorplan the die edge is checked against the ports at the pin
+    spacing of the configuration, because the pins are placed in the place stage.
+    """
+    work = args.build.resolve()
+    logs = work / "logs" / PLATFORM / unit / VARIANT
+    results = work / "results" / PLATFORM / unit / VARIANT
+    last_log, result = SETUP_STAGES[args.stage]
+    check_stages(logs, last_log)
+    if not (results / result).is_file():
+        raise ReportError(f"{result} is missing")
+    ports = top_ports((results / "1_2_yosys.v").read_text(), unit)
+    problems = [f"stopped after {args.stage}: not placed or routed, and no timing is checked"]
+    if args.stage == "synth":
+        metrics = json.loads((logs / "1_synth.json").read_text())
+        errors = metrics.get("floorplan__flow__errors__count")
+        if errors is None:
+            raise ReportError("1_synth.json has no error count")
+        if errors:
+            problems.append(f"{errors} errors in synthesis")
+        return [f"  {unit:<12} synthesized, {ports} port bits"], problems
+
+    log = (logs / "2_1_floorplan.log").read_text()
+    metrics = json.loads((logs / "2_1_floorplan.json").read_text())
+    die = re.search(r"Die BBox: +\( *([\d.]+) +([\d.]+) *\) \( *([\d.]+) +([\d.]+) *\)", log)
+    check = re.search(r"^Floorplan check_setup\n-+\n(.*?)^\[INFO IFP", log, re.M | re.S)
+    cells = metrics.get("floorplan__design__instance__count__stdcell")
+    area = metrics.get("floorplan__design__instance__area__stdcell")
+    core = metrics.get("floorplan__design__core__area")
+    errors = metrics.get("floorplan__flow__errors__count")
+    if not die or not check or None in (cells, area, core, errors):
+        raise ReportError("the floorplan log or metrics lack the die, the setup check or the counts")
+    if errors:
+        problems.append(f"{errors} errors in floorplan")
+    for line in check.group(1).splitlines():
+        if line.strip() and not line.startswith("number instances in verilog"):
+            problems.append(f"setup check: {line.strip()}")
+    low_x, low_y, high_x, high_y = (float(value) for value in die.groups())
+    tracks = 2 * ((high_x - low_x) + (high_y - low_y)) / PIN_PITCH
+    spacing = 1 if "-min_distance 1" in args.pins.get(unit, "") else 2
+    if ports * spacing > tracks:
+        problems.append(f"{ports} port bits {spacing} tracks apart do not fit {tracks:.0f} edge tracks")
+    return [f"  {unit:<12} {int(cells)} cells, {area:.1f} um2 on {core:.1f} um2 of core, "
+            f"die {high_x - low_x:.1f} um x {high_y - low_y:.1f} um, {ports} port bits, "
+            f"{tracks:.0f} edge tracks, pins {'one track' if spacing == 1 else 'two tracks'} apart"], problems
+
+
 def grt_report(args, unit):
     """Timing after global routing: a figure on the way, never a sign-off."""
     work = args.build.resolve()
@@ -254,24 +324,33 @@ def unit_report(args, unit):
     return rows, problems
 
 
+def config_pins():
+    """The pin placement options of each unit in syn/config.mk."""
+    text = (ROOT / "syn" / "config.mk").read_text()
+    return dict(re.findall(r"^EEL_LAYOUT_PINS_(\w+) = (.*)$", text, re.M))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("build", type=Path, help="work folder of make pnr")
     parser.add_argument("units", nargs="+")
-    parser.add_argument("--stage", choices=("finish", "grt"), default="finish",
+    parser.add_argument("--stage", choices=("finish", "grt", "floorplan", "synth"), default="finish",
                         help="the last stage that make pnr ran")
     args = parser.parse_args()
+    args.pins = config_pins()
     args.flow_home = os.environ.get("FLOW_HOME", "")
     if not args.flow_home:
         print("pnr: FLOW_HOME is not set")
         sys.exit(1)
 
-    print(f"  {'unit':<12} {'cor':<3} {'cells':>7} {'area um2':>9} {'setup ps':>9} {'TNS ps':>10} "
-          f"{'fail':>6} {'hold ps':>8} {'fail':>6} {'DRC':>5} {'routed':>6}")
+    if args.stage not in SETUP_STAGES:
+        print(f"  {'unit':<12} {'cor':<3} {'cells':>7} {'area um2':>9} {'setup ps':>9} {'TNS ps':>10} "
+              f"{'fail':>6} {'hold ps':>8} {'fail':>6} {'DRC':>5} {'routed':>6}")
     failed = []
     for unit in args.units:
         try:
-            rows, problems = (grt_report if args.stage == "grt" else unit_report)(args, unit)
+            report = {"grt": grt_report, "floorplan": setup_report, "synth": setup_report}
+            rows, problems = report.get(args.stage, unit_report)(args, unit)
         except (ReportError, OSError, ValueError) as error:
             print(f"  {unit:<12} {error}")
             failed.append(unit)
