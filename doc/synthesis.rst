@@ -658,6 +658,8 @@ by unit from one configuration and one constraint file. ``PNR_UNITS`` selects
 units, for example ``make pnr PNR_UNITS=eel_du``, and ``PNR_CORES`` the
 threads of each run (2 by default). Each unit runs with ``EEL_LAYOUT=1``, and
 its results are placed in ``build/pnr/{results,reports,logs}/asap7/UNIT/base``.
+``PNR_STAGE`` stops the flow after an earlier stage: ``grt`` after global
+routing, and ``synth`` or ``floorplan`` to check the set-up of a unit.
 
 .. list-table::
    :header-rows: 1
@@ -680,12 +682,19 @@ its results are placed in ``build/pnr/{results,reports,logs}/asap7/UNIT/base``.
    * - ``eel_sched``, ``eel_flow``, ``eel_ctl``
      - ``NUM_THREADS`` = 4
      - 8736, 21326, 7018
+   * - ``eel_fetch_issue``
+     - None, always four threads
+     - 3185
 
 The floorplan is sized for 50% utilization and placement aims at a density of
 0.60. ``eel_sched`` has 2809 ports, more than the edge of that die holds at
 the default spacing of two tracks, so its floorplan is sized for 20%
 utilization. ``eel_flow``, ``eel_fetch`` and ``eel_regfile`` place their pins
-one track apart instead. Both corners are defined (``CORNERS`` = WC BC, the
+one track apart instead. ``eel_fetch_issue`` has 2946 ports on 511 um2 of
+cells. The edge of a die for 50% utilization has about 2840 tracks on M4 and
+M5, too few even one track apart, so its pins are placed one track apart on a
+die for 25% utilization, whose edge has 3935 tracks. Both corners are
+defined (``CORNERS`` = WC BC, the
 SS and FF libraries), and the flow repairs setup and hold against both, aiming
 20 ps past zero (``SETUP_SLACK_MARGIN`` and ``HOLD_SLACK_MARGIN``) because
 detailed routing and the extracted parasitics take some slack back after the
@@ -694,6 +703,34 @@ reset is timed, so recovery and removal are checked once the reset net has
 been buffered in placement. The flow copies the constraints only when it
 synthesizes a unit, so ``syn/config.mk`` makes a newer budget table start the
 unit's layout again from synthesis.
+
+``eel_fetch`` is too large to be routed here at full size, so the S select
+and the R packet register, which it holds in ``eel_fetch_issue`` (instance
+``u_fetch.u_issue``), are laid out alone at four threads. The boundary of
+``eel_fetch_issue`` inside ``eel_fetch`` is a unit crossing with the same
+allowance of 70 ps. A net that enters ``eel_fetch`` and goes on to
+``eel_fetch_issue`` crosses both boundaries, and its worst path may run
+elsewhere in ``eel_fetch``, so the ports of such a nested unit are timed from
+the cells across its boundary, the loads inside it for an input and those
+outside for an output. The latest arrival and the earliest required time of
+those loads give ``a`` and ``s``, the crossings ``j`` and ``k`` are counted
+on the worst path through them, one for every boundary that the path passes,
+and the input delay follows the rule of the unit port budgets. For hold the
+input delay is the earliest arrival at those loads less half of their hold
+slack. ``syn/synth.sh`` writes this timing to ``sta_nested_boundary.tsv``
+and finds the pass-through pairs of the nested unit with those of the other
+units. ``eel_fetch_issue`` has none, because its inputs end and its outputs
+start at the R register, and ``syn/budget.py`` fails on a nested unit that
+has one.
+
+The block of ``eel_fetch`` in the budget table does not count the boundary
+of ``eel_fetch_issue``, so the two blocks are not the two sides of one
+boundary. The check that the delays across a boundary add up to 2450 ps and
+20 ps is therefore not made for a nested unit, whose other side is the rest
+of ``eel_fetch`` with no budgets of its own. The other checks of
+``syn/budget.py`` and the unit timing of ``--check-budgets`` include it. A
+layout of ``eel_fetch`` that holds ``eel_fetch_issue`` as a block would need
+its own budgets built again with that boundary counted.
 
 The clock uncertainty keeps its skew estimate until the clock tree is built.
 ``syn/post_cts.tcl``, which the flow runs at the end of clock tree synthesis
@@ -737,6 +774,13 @@ and check. A unit fails when:
 * setup or hold slack is negative at either corner,
 * the worst setup slack of the corner run differs from the final report by
   more than 1 ps.
+
+A run stopped after ``synth`` or ``floorplan`` always fails the report,
+because it is neither routed nor timed. After ``floorplan`` the report also
+gives the die and the tracks of its edge on M4 and M5, which the ports must
+fit at the spacing of ``syn/config.mk``, because the pins are placed only in
+the place stage, and it lists any line of the flow's setup check
+(unconstrained ports and endpoints, unclocked flops, loops).
 
 The flow warns (STA-1111) that the XOR, XNOR and half-adder arcs of the fast
 library do not match those of the slow library. The warning comes from the
