@@ -637,10 +637,11 @@ def timed_units(folder):
             fail(f"{path.name} lacks setup or hold")
         rows.append((unit, instance, result))
         failed |= result["max"][1] > 0 or result["min"][1] > 0
-    print(f"  {'unit':<12}{'setup ps':>10}{'failing':>9}{'hold ps':>9}{'failing':>9}  worst setup path")
+    width = max(len(unit) for unit, _ in INSTANCES) + 2
+    print(f"  {'unit':<{width}}{'setup ps':>10}{'failing':>9}{'hold ps':>9}{'failing':>9}  worst setup path")
     for unit, instance, result in rows:
         setup, hold = result["max"], result["min"]
-        print(f"  {unit:<12}{setup[0]:>10.1f}{setup[1]:>9}{hold[0]:>9.1f}{hold[1]:>9}  "
+        print(f"  {unit:<{width}}{setup[0]:>10.1f}{setup[1]:>9}{hold[0]:>9.1f}{hold[1]:>9}  "
               f"{setup[3]} -> {setup[4]}")
     return failed
 
