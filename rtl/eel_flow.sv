@@ -161,8 +161,9 @@ module eel_flow
   assign e1_live = pipe_i[StE1].valid &&
                    !(redirect_o.valid && redirect_o.tid == e1_tid);
   // The write micro-op follows a lock that is already taken, so an owed
-  // redirect never dooms it.
-  assign e1_doomed = owed_q[e1_tid] && !e1_pkt_q.mwr;
+  // redirect never dooms it. Neither does it doom an entry micro-op, which
+  // drops the owed redirect here because its own W decides where fetch goes.
+  assign e1_doomed = owed_q[e1_tid] && !e1_pkt_q.mwr && !e1_pkt_q.irq;
   assign e1_fault_pkt = e1_pkt_q.fetch_err || e1_pkt_q.illegal || e1_pkt_q.is_trap;
   assign e1_act = e1_live && !e1_doomed && !e1_fault_pkt && !e1_pkt_q.mwr && !e1_pkt_q.irq;
   assign e1_fs = e1_pkt_q.flow_slot;
@@ -463,6 +464,8 @@ module eel_flow
   tid_t        redirect_tid_q;
   logic [31:0] redirect_pc_q;
   thread_vec_t start_req;
+  thread_vec_t owed_hold;
+  thread_vec_t owed_drop;
   thread_vec_t owed_pick;
   logic        owed_any;
   tid_t        owed_tid;
@@ -473,11 +476,24 @@ module eel_flow
     end
   end
 
+  // An owed redirect of the reserved thread waits while the thread has an
+  // interrupt that can be taken or an entry micro-op in R, so that it never
+  // removes the micro-op or holds the handler packet. Every entry micro-op
+  // drops the owed redirect of its thread in E1.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      owed_hold[t] = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t) &&
+                     (irq_park_i[t].valid ||
+                      (pipe_i[StR].valid && pipe_i[StR].tid == tid_t'(t) && r_pkt_i.header.irq));
+      owed_drop[t] = e1_live && e1_pkt_q.irq && e1_tid == tid_t'(t);
+    end
+  end
+
   always_comb begin
     owed_any = 1'b0;
     owed_tid = '0;
     for (int t = MaxThreads - 1; t >= 0; t--) begin
-      if (owed_q[t] || start_req[t]) begin
+      if ((owed_q[t] && !owed_hold[t]) || start_req[t]) begin
         owed_any = 1'b1;
         owed_tid = tid_t'(t);
       end
@@ -510,7 +526,7 @@ module eel_flow
   // decision.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
-      owed_d[t] = owed_q[t];
+      owed_d[t] = owed_q[t] && !owed_drop[t];
       owed_pc_d[t] = owed_pc_q[t];
       if (start_req[t]) begin
         owed_d[t] = 1'b1;

@@ -156,8 +156,8 @@ module eel_flow_commit
 
   // The issued handler packet counts only for the vector it was fetched from,
   // so an EVB write ends the claim. A handler packet issued in the cycle of a
-  // park or fault is removed with the younger packets one cycle later, and a
-  // doomed micro-op ends the claim as well.
+  // park or fault is removed with the younger packets one cycle later, and
+  // the micro-op ends the claim in its W.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
       fast_d[t] = fast_q[t];
@@ -369,6 +369,8 @@ module eel_flow_commit
   `EEL_ASSERT(IrqNotDebug, !(w_irq && w_i.dbg))
   `EEL_ASSERT(IrqNoPacketOutcome, !(w_irq && w_valid))
   `EEL_ASSERT(IrqKeepFast, irq_keep |-> fast_q[w_tid])
+  // an entry micro-op that reaches W always takes, keeps or cancels the entry
+  `EEL_ASSERT(EntryDecided, !(pipe_i[StW].valid && w_i.irq) || wdec_o.valid || irq_keep)
   `EEL_COVER(IrqKeep, irq_keep)
   `EEL_COVER(IrqCancel, w_irq && !irq_take)
   `EEL_ASSERT(CancelNotEntered, entry |-> entry_cause != CauseIrqCancel)
