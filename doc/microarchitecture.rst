@@ -688,6 +688,22 @@ port to an older one stays owed. While a redirect of a thread is owed, its
 packets that reach E1 are doomed: they send no request and leave W with no
 decision.
 
+Two micro-ops are never doomed. The write micro-op of a memop follows a lock
+that is already taken. The interrupt entry micro-op (``header.irq``) is younger
+than the packet whose redirect is owed, and that packet commits before it (or
+removes it by a park or fault), so PC holds the redirect target when the
+micro-op reaches W and the entry saves it in ELR. The packets between the two
+are doomed and commit nothing. Fetch is then set by the entry itself: by its W
+redirect to the vector (or to PC when the entry is cancelled), by the restart
+behind a handler packet taken from the vector buffer, or by the W redirect of
+an older packet that parks or faults. The micro-op therefore clears the owed
+redirect of its thread when it reaches E1. An owed redirect of the reserved
+thread is also held while the thread has an interrupt that can be taken
+(``irq_park_i``) or an entry micro-op in R, so that it can neither remove the
+micro-op nor hold the thread in the turn of the handler packet. The loop state
+sent with the entry's W redirect is the committed state, as for every W
+redirect.
+
 The loop state that a redirect sends (``redirect_o.sa0`` to ``lc1``) is not
 registered with it. Every source of a redirect leaves the running copy of its
 thread equal to the state it sends, so ``redirect_o`` reads that copy, indexed
@@ -757,7 +773,8 @@ STATUS holds only IE, and EVB bits 6:0 are zero.
      - Every packet in E1, reset by park, fault, start and step
    * - Owed redirect
      - 1 + 32 bits
-     - Redirect that lost the port, start and step
+     - Redirect that lost the port, start and step. Cleared when sent, by a W
+       redirect of the thread and by its entry micro-op in E1.
 
 Commit trace
 ~~~~~~~~~~~~
@@ -995,29 +1012,19 @@ A taken branch of the reserved thread issued before cycle 2 redirects fetch
 from E1, and its redirect is seen in its E2. The redirect port of
 ``eel_flow`` takes one redirect per cycle, with a W redirect (park, exception
 or entry) ahead of an E1 redirect and both ahead of an owed one. A redirect
-that loses the port stays owed, and every packet of the thread that reaches
-E1 while it is owed is doomed. A doomed entry micro-op is not removed. It
-travels to W and leaves with no decision, so ``eel_sched`` sends it again only
-in the next due turn after its W, eight cycles late.
+that loses the port stays owed.
 
-The micro-op therefore never follows an own packet of the reserved thread by
-one cycle. This is asserted by ``ResvEntryNotBehindOwn`` of ``eel_sched_irq``
+The micro-op never follows an own packet of the reserved thread by one
+cycle. This is asserted by ``ResvEntryNotBehindOwn`` of ``eel_sched_irq``
 and in the reservation proof. The turn after p is used only when turn p
-issued no own packet, so
-the youngest older packet that can redirect was issued at p-4 or earlier and
-reaches E1 at p-2 or earlier, and the micro-op reaches E1 at p+2 or p+3. The
-redirect is still owed there only if other threads take the port in every
-cycle from p-2 to p+1. A W redirect of a thread removes its packets in R to
-W in the next cycle, and an E1 redirect removes its packets in R and E1, so no
-thread takes the port in two consecutive cycles except by an E1 redirect
-followed by the W redirect of an older packet of its own. In interleaved mode
-every slot holds its owner's packet or a micro-op, which never redirects from
-E1, and a thread with an entry micro-op in flight issues nothing until the
-entry. At p+1 the W packet is the reserved thread's own packet of p-4, whose
-W redirect clears the owed one, and the E1 packet is the owner's packet of
-p-1. Every way in which other threads can take the port from p-2 to p
-removes or holds that packet, so the owed redirect is sent by p+1 at the
-latest, the micro-op is never doomed, and the bound of 12 cycles holds.
+issued no own packet, so the youngest older packet that can redirect was
+issued at p-4 or earlier and reaches E1 at p-2 or earlier. If its redirect
+takes the port, it is seen at p-1 at the latest, before the micro-op is sent.
+If it loses the port, it stays owed, and from cycle 2 on, while the request
+can be taken, the owed redirect is held and the micro-op clears it in E1
+(Branches and loops). An owed redirect of the reserved thread then neither
+removes the micro-op nor holds the thread in turn p+4, and it never dooms the
+micro-op, whatever other threads do on the redirect port.
 
 The case below was reduced from a random program. Thread 0 is reserved with
 own turns at 1, 5 and 9, and thread 1 takes its own interrupt just before.
@@ -1040,33 +1047,35 @@ own turns at 1, 5 and 9, and thread 1 takes its own interrupt just before.
    * - 3
      - The jumpr is in E1 and loses the port, so its redirect is owed
      - Entry micro-op in W redirects fetch to the vector
-   * - 4
-     - Owed redirect takes the port
-     -
    * - 5
-     - Redirect seen. Entry micro-op sent in the own turn.
+     - Entry micro-op sent in the own turn. The owed redirect is held.
      -
    * - 6
-     - The jumpr passes W
+     - The jumpr passes W and commits its target to PC
      -
    * - 7
-     - Micro-op reaches E1 with no redirect owed
+     - Micro-op reaches E1 and clears the owed redirect
      -
    * - 9
      - Handler packet issues with the micro-op in E3
      -
 
-When the micro-op could also take the turn after an own packet, it was sent
-at 2, reached E1 at 4 while the redirect was owed, left W at 7 with no
-decision and was sent again at 9, so the handler issued at 13.
+The micro-op is kept out of the turn after an own packet because a doomed
+micro-op, sent at 2 here, would leave W at 7 with no decision and be sent
+again at 9. With the micro-op exempt from doom the rule is no longer needed
+for the bound. A micro-op sent at 2 would be removed at 4 only if the jumpr
+took the port at 3, and would then be sent again in the own turn at 5.
 
-In dynamic mode three other threads can take the port in the four cycles from
+In dynamic mode three other threads can take the port in every cycle from
 p-2 to p+1 (a W redirect at p-2, a taken branch at p-1 and the park of an
-older packet of the same thread at p, and a taken branch at p+1). By the
-rules above the micro-op is then doomed and the handler issues at p+12, which
-exceeds the target. This needs four threads and has not been produced in
-simulation. ``eel_sched`` cannot prevent it, because it does not see the owed
-redirect of ``eel_flow``.
+older packet of the same thread at p, and a taken branch at p+1), so the
+redirect of the packet of p-4 can still be owed when the micro-op reaches E1
+at p+2 or p+3. The micro-op clears it there and reaches W with PC at the
+redirect target. The handler packet issues at p+4 from the vector buffer, and
+the micro-op takes the entry in its W with that PC in ELR, so the table above
+gives the worst case in both modes and the bound of 12 cycles holds in both.
+``EntryDecided`` of ``eel_flow_commit`` asserts that an entry micro-op that
+reaches W takes, keeps or cancels the entry.
 
 A debug access of a halted thread is a micro-op with ``ppkt_t.header.dbg`` set,
 which ``eel_sched`` grants in the thread's turn from ``dbg_req_o`` of
