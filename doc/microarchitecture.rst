@@ -1066,14 +1066,18 @@ again at 9. With the micro-op exempt from doom the rule is no longer needed
 for the bound. A micro-op sent at 2 would be removed at 4 only if the jumpr
 took the port at 3, and would then be sent again in the own turn at 5.
 
-In dynamic mode three other threads can take the port in every cycle from
-p-2 to p+1 (a W redirect at p-2, a taken branch at p-1 and the park of an
-older packet of the same thread at p, and a taken branch at p+1), so the
-redirect of the packet of p-4 can still be owed when the micro-op reaches E1
-at p+2 or p+3. The micro-op clears it there and reaches W with PC at the
-redirect target. The handler packet issues at p+4 from the vector buffer, and
-the micro-op takes the entry in its W with that PC in ELR, so the table above
-gives the worst case in both modes and the bound of 12 cycles holds in both.
+Other threads can keep the redirect of the packet of p-4 owed past p-2 in
+either mode. Exceptions of two other threads at p-2 and p-1 are enough, and in
+dynamic mode three other threads can hold the port in every cycle from p-2 to
+p+1 (a W redirect at p-2, a taken branch at p-1 and the park of an older packet
+of the same thread at p, and a taken branch at p+1). Sent at p or p+1, the owed
+redirect would remove the micro-op in R or E1, and the handler would issue at
+p+8 or later. Still owed at p+2 or p+3, it would doom the micro-op, and the
+handler would issue at p+12. Both exceed 12 cycles when p is 5. Held instead,
+it is cleared by the micro-op in E1, which reaches W with PC at the redirect
+target. The handler packet issues at p+4 from the vector buffer, and the
+micro-op takes the entry in its W with that PC in ELR, so the table above gives
+the worst case in both modes and the bound of 12 cycles holds in both.
 ``EntryDecided`` of ``eel_flow_commit`` asserts that an entry micro-op that
 reaches W takes, keeps or cancels the entry.
 
