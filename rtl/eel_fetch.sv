@@ -77,7 +77,6 @@ module eel_fetch
 
   // packet buffers, two per thread
   logic    [MaxThreads-1:0]                     head_v_q;
-  logic    [MaxThreads-1:0]                     head_v_d;
   logic    [MaxThreads-1:0]                     next_v_q;
   logic    [MaxThreads-1:0]                     head_valid_q;
   ppkt_t   [MaxThreads-1:0]                     head_q;
@@ -379,51 +378,61 @@ module eel_fetch
     end
   end
 
-  // packet queues
+  // packet queues, built only for the threads of this configuration
   for (genvar t = 0; t < MaxThreads; t++) begin : g_buf
-    logic wr;
-    assign wr = dec_wr && s2_tid_q == tid_t'(t);
-    assign head_v_d[t] = !restart[t] && (head_v_q[t] ? next_v_q[t] || !pop_hit[t] || wr : wr);
+    if (t < NUM_THREADS) begin : g_on
+      logic wr;
+      logic head_v_d;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        head_v_q[t] <= 1'b0;
-        next_v_q[t] <= 1'b0;
-        head_valid_q[t] <= 1'b0;
-        head_q[t] <= '0;
-        next_q[t] <= '0;
-      end else begin
-        head_v_q[t] <= head_v_d[t];
-        head_valid_q[t] <= head_v_d[t] && !vec_pop[t];
-        if (restart[t]) begin
+      assign wr = dec_wr && s2_tid_q == tid_t'(t);
+      assign head_v_d = !restart[t] && (head_v_q[t] ? next_v_q[t] || !pop_hit[t] || wr : wr);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          head_v_q[t] <= 1'b0;
           next_v_q[t] <= 1'b0;
+          head_valid_q[t] <= 1'b0;
+          head_q[t] <= '0;
+          next_q[t] <= '0;
         end else begin
-          unique case ({
-            head_v_q[t], next_v_q[t]
-          })
-            2'b00: begin
-              if (wr) head_q[t] <= dec_pkt;
-            end
-            2'b10: begin
-              if (pop_hit[t]) begin
+          head_v_q[t] <= head_v_d;
+          head_valid_q[t] <= head_v_d && !vec_pop[t];
+          if (restart[t]) begin
+            next_v_q[t] <= 1'b0;
+          end else begin
+            unique case ({
+              head_v_q[t], next_v_q[t]
+            })
+              2'b00: begin
                 if (wr) head_q[t] <= dec_pkt;
-              end else if (wr) begin
-                next_v_q[t] <= 1'b1;
-                next_q[t] <= dec_pkt;
               end
-            end
-            default: begin
-              if (pop_hit[t]) begin
-                head_q[t] <= next_q[t];
-                next_v_q[t] <= wr;
-                if (wr) begin
-                  next_q[t] <= dec_pkt;
+              2'b10: begin
+                if (pop_hit[t]) begin
+                  if (wr) head_q[t] <= dec_pkt;
+                end else if (wr) begin
+                  next_v_q[t] <= 1'b1;
+                  next_q[t]   <= dec_pkt;
                 end
               end
-            end
-          endcase
+              default: begin
+                if (pop_hit[t]) begin
+                  head_q[t]   <= next_q[t];
+                  next_v_q[t] <= wr;
+                  if (wr) begin
+                    next_q[t] <= dec_pkt;
+                  end
+                end
+              end
+            endcase
+          end
         end
       end
+    end else begin : g_off
+      assign head_v_q[t] = 1'b0;
+      assign next_v_q[t] = 1'b0;
+      assign head_valid_q[t] = 1'b0;
+      assign head_q[t] = '0;
+      assign next_q[t] = '0;
     end
   end
 

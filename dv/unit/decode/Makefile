@@ -18,6 +18,8 @@ lint:
 	$(VERILATOR) --lint-only -Wall $(ROOT)/rtl/eel_lint.vlt -I$(ROOT)/rtl $(RTL) --top-module eel_fetch
 	$(VERILATOR) --lint-only -Wall $(ROOT)/rtl/eel_lint.vlt -I$(ROOT)/rtl $(RTL) --top-module eel_fetch \
 	  -GNUM_THREADS=2
+	$(VERILATOR) --lint-only -Wall $(ROOT)/rtl/eel_lint.vlt -I$(ROOT)/rtl $(RTL) --top-module eel_fetch \
+	  -GNUM_THREADS=1
 
 $(BUILD)/decode/Vtb_decode: tb_decode.sv $(RTL)
 	mkdir -p $(BUILD)/decode
