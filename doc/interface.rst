@@ -19,6 +19,8 @@ Parameters and ports
    * - ``NUM_THREADS``
      - 4
      - Hardware threads, 2 or 4. Thread numbers are always two bits wide.
+       ``eel_fetch`` alone can also be built with 1 for its reduced layout,
+       which the core does not support.
    * - ``NUM_GPRS``
      - 32
      - General registers per thread, 8, 16 or 32. Fewer registers are only

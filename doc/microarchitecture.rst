@@ -399,6 +399,9 @@ loop-end hold applies, and its queue has room. The room is counted from
 registers only (queue entries plus a packet of the thread in the pre-decode
 register), so the late grant from ``eel_sched`` never reaches the decode
 arbiter, at the cost of one cycle before a freed entry is refilled.
+Only the threads below ``NUM_THREADS`` are built with a front end and a
+queue. The queue head of any other thread is never valid and shows a zero
+summary, so the ports keep the width of four threads.
 
 Every cycle the decode arbiter moves the words, addresses and loop marks of
 one ready thread into the pre-decode register. In the next cycle the
