@@ -233,7 +233,10 @@ proc pin_timing {pin} {
 # Units laid out alone inside another unit. Their boundary is a crossing of
 # its own, which the net of a port bit may share with the boundary of the
 # outer unit, so they are timed from the paths through their ports instead.
-set nested_units {u_fetch/u_issue}
+set nested_units {
+  u_fetch/u_issue
+  {u_regfile/g_slot[0].g_opnd[0].g_half[0].g_port.u_bypass}
+}
 
 # the layout regions that hold a pin, outermost first, none for the top
 proc region_of {units nested pin} {
@@ -262,9 +265,12 @@ proc region_crossings {from to} {
   return [expr {$common == 0 ? $count - 1 : $count}]
 }
 
-# crossings of a path up to and including the one at the boundary of the
-# instance, and in all
-proc nested_crossings {units nested instance pins} {
+# Crossings of a path up to and including the one at the boundary of the
+# instance, and in all. The boundary is where the path enters the instance
+# for an input and where it leaves for an output, which differ on a path
+# through the instance.
+proc nested_crossings {units nested instance direction pins} {
+  set entering [expr {$direction eq "input"}]
   set previous {}
   set total 0
   set at -1
@@ -276,7 +282,7 @@ proc nested_crossings {units nested instance pins} {
     set inside [expr {[lindex $region end] eq $instance}]
     if {$previous ne {} && $region ne $previous} {
       incr total [region_crossings $previous $region]
-      if {$inside != $was_inside && $at < 0} {
+      if {$inside != $was_inside && $inside == $entering && $at < 0} {
         set at $total
       }
     }
@@ -351,7 +357,10 @@ proc write_nested_boundary {file nested} {
           foreach point [get_property [lindex $paths 0] points] {
             lappend points [$point pin]
           }
-          lassign [nested_crossings $units $nested $instance $points] at total
+          # Only the top-level boundaries and this instance's own are counted,
+          # because the blocks of the top-level units count no nested boundary.
+          lassign [nested_crossings $units [list $instance] $instance $direction $points] \
+            at total
           set timing [list $late [expr {$required - $late}] $early [expr {$early - $needed}] \
                         $at $total]
         }

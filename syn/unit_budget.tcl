@@ -24,8 +24,14 @@ proc budget_reference_pin {} {
   foreach pin [all_registers -clock_pins] {
     dict set clock_pins [get_full_name $pin] $pin
   }
+  # A unit without flops (eel_bypass) builds no clock tree, so its ports refer
+  # to the clock at its own clock port, which has no insertion delay.
   if {[dict size $clock_pins] == 0} {
-    error "no flop in [current_design] to refer the port delays to"
+    set port [get_ports -quiet clk_i]
+    if {$port eq ""} {
+      error "no flop and no clock port in [current_design] to refer the port delays to"
+    }
+    return $port
   }
   return [dict get $clock_pins [lindex [lsort [dict keys $clock_pins]] 0]]
 }
