@@ -100,7 +100,7 @@ synth-unit:
 # parasitics of the global routes, which is no sign-off, and PNR_STAGE=synth
 # or floorplan stops there to check the set-up of a unit
 .PHONY: pnr
-PNR_UNITS ?= eel_ctl eel_du eel_sched eel_flow eel_xu eel_fetch_issue eel_fetch eel_regfile
+PNR_UNITS ?= eel_ctl eel_du eel_sched eel_flow eel_xu eel_fetch_issue eel_bypass eel_fetch eel_regfile
 PNR_CORES ?= 2
 PNR_STAGE ?= finish
 pnr:

@@ -37,17 +37,23 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Layout runs unit by unit (make pnr), each unit at the size below. The full
-# core and the full-size register file are too large for the router here.
+# core, the full-size register file and eel_fetch at four threads are too
+# large for the router here.
 EEL_LAYOUT_PARAMS_eel_regfile = NUM_THREADS 2 NUM_GPRS 16
 EEL_LAYOUT_PARAMS_eel_xu = SLOT 0
 EEL_LAYOUT_PARAMS_eel_du = PORT 0
-EEL_LAYOUT_PARAMS_eel_fetch = NUM_THREADS 4
+EEL_LAYOUT_PARAMS_eel_fetch = NUM_THREADS 1
 EEL_LAYOUT_PARAMS_eel_sched = NUM_THREADS 4
 EEL_LAYOUT_PARAMS_eel_flow = NUM_THREADS 4
 EEL_LAYOUT_PARAMS_eel_ctl = NUM_THREADS 4
 # The S select and R packet register of eel_fetch are laid out alone as well.
 # The module has no parameters and is always built for four threads.
 EEL_LAYOUT_PARAMS_eel_fetch_issue =
+# The largest bypass port of eel_regfile is laid out alone at full size, with
+# the parameters of u_regfile.g_slot[0].g_opnd[0].g_half[0].g_port.u_bypass,
+# which has no fixed id bits. The reg_id_t masks are given as decimal numbers,
+# because the flow passes each value to the front end as it is written.
+EEL_LAYOUT_PARAMS_eel_bypass = NUM_GPRS 32 NUM_LANES 6 NUM_PAIRS 4 FIXED_MASK 0 FIXED_BITS 0
 
 # Units with more ports than the die edge holds at the default two tracks
 # apart place their pins one track apart, or take a larger die.
@@ -62,6 +68,13 @@ EEL_LAYOUT_PINS_eel_regfile = -min_distance 1 -min_distance_in_tracks
 # has 3935 tracks.
 EEL_LAYOUT_UTIL_eel_fetch_issue = 25
 EEL_LAYOUT_PINS_eel_fetch_issue = -min_distance 1 -min_distance_in_tracks
+
+# eel_bypass has 2491 ports on 333 um2 of cells. The edge of a die for 50%
+# utilization has about 2330 tracks, too few even one track apart, so its pins
+# are placed one track apart on a die for 25% utilization, whose edge has 3210
+# tracks.
+EEL_LAYOUT_UTIL_eel_bypass = 25
+EEL_LAYOUT_PINS_eel_bypass = -min_distance 1 -min_distance_in_tracks
 
 ifeq ($(EEL_LAYOUT),1)
 export EEL_LAYOUT

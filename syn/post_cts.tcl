@@ -15,8 +15,13 @@ set_propagated_clock [all_clocks]
 source [file join $::env(EEL_SYN) unit_budget.tcl]
 source [file join $::env(EEL_SYN) budgets.tcl]
 set reference [budget_reference_pin]
-set latency_max [get_property $reference arrival_max_rise]
-set latency_min [get_property $reference arrival_min_rise]
+set latency_max 0.0
+set latency_min 0.0
+# the clock port that a unit without flops refers to has no insertion delay
+if {[llength [all_registers]]} {
+  set latency_max [get_property $reference arrival_max_rise]
+  set latency_min [get_property $reference arrival_min_rise]
+}
 budget_limits [dict get $budgets [current_design]] $latency_max $latency_min
 puts [format "post_cts: pass-through limits raised by %.1f ps for setup and %.1f ps for hold" \
   $latency_max $latency_min]
