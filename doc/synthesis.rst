@@ -204,7 +204,8 @@ at the clock pin of one of its flops, the first by name, so that at every
 corner the port is timed against the clock as it reaches the unit's flops.
 Before the tree is built the clock is ideal and the reference changes
 nothing. The unit's own clock skew, 25 ps or less in the units laid out, is
-the error of this model.
+the error of this model. A unit without flops (``eel_bypass``) builds no tree,
+and its port delays refer to its clock port ``clk_i``.
 
 ``syn/budget.py`` reads the written table back and fails when:
 
@@ -222,7 +223,10 @@ alone, linked from the netlist of ``make synth``, with its budgets, and fails
 when a unit misses setup or hold. In layout a unit without budgets is an
 error, and ``make synth-unit`` warns and uses the core's delays.
 
-The table below is printed by ``syn/budget.py build/synth --rst``.
+The table below is printed by ``syn/budget.py build/synth --rst`` from the
+netlist of the closing synthesis (275516 cells), timed again with
+``syn/synth.sh build/synth --timing-only``. It counts the port bits without
+``clk_i``.
 
 .. list-table::
    :header-rows: 1
@@ -233,15 +237,15 @@ The table below is printed by ``syn/budget.py build/synth --rst``.
      - Pass-through pairs
      - Limits
    * - ``eel_fetch``
-     - 4243
+     - 2624
      - 167
-     - 13366
-     - 7925
+     - 3410
+     - 1052
    * - ``eel_sched``
-     - 2808
+     - 1059
      - 5
-     - 9027
-     - 4946
+     - 3762
+     - 3003
    * - ``eel_regfile``
      - 3325
      - 1
@@ -251,22 +255,32 @@ The table below is printed by ``syn/budget.py build/synth --rst``.
      - 627
      - 1
      - 555
-     - 170
+     - 169
    * - ``eel_du``
      - 984
      - 172
      - 797
-     - 367
+     - 365
    * - ``eel_flow``
      - 4836
      - 937
      - 1247
-     - 1139
+     - 1113
    * - ``eel_ctl``
      - 476
      - 139
      - 0
      - 0
+   * - ``eel_fetch_issue``
+     - 2945
+     - 1
+     - 0
+     - 0
+   * - ``eel_bypass``
+     - 2490
+     - 1
+     - 6816
+     - 6260
 
 Report
 ~~~~~~
@@ -670,6 +684,10 @@ routing, and ``synth`` or ``floorplan`` to check the set-up of a unit.
    * - ``eel_regfile``
      - ``NUM_THREADS`` = 2, ``NUM_GPRS`` = 16
      - 64621
+   * - ``eel_bypass``
+     - ``NUM_GPRS`` = 32, ``NUM_LANES`` = 6, ``NUM_PAIRS`` = 4,
+       ``FIXED_MASK`` = 0, ``FIXED_BITS`` = 0
+     - 3347
    * - ``eel_xu``
      - ``SLOT`` = 0
      - 23371
@@ -677,14 +695,26 @@ routing, and ``synth`` or ``floorplan`` to check the set-up of a unit.
      - ``PORT`` = 0
      - 8058
    * - ``eel_fetch``
-     - ``NUM_THREADS`` = 4
-     - 81893 (60803 at ``NUM_THREADS`` = 2)
+     - ``NUM_THREADS`` = 1
+     - 49103 (81893 at ``NUM_THREADS`` = 4)
    * - ``eel_sched``, ``eel_flow``, ``eel_ctl``
      - ``NUM_THREADS`` = 4
      - 8736, 21326, 7018
    * - ``eel_fetch_issue``
      - None, always four threads
      - 3185
+
+Two units are laid out at a reduced size, because the router cannot finish
+them here at full size. ``eel_regfile`` holds 22 ``eel_bypass`` instances,
+one for each operand port and CS read, and that bypass logic takes 46000 to
+55000 cells at every size, because it shrinks with neither the threads nor
+the registers. No size of the unit comes below 46000 cells, so the smallest
+size that meets the current budgets is laid out, two threads and 16
+registers (with 8 registers the unit synthesizes larger and misses by
+35 ps). Beside it, the largest bypass port is laid out alone at full size as
+a nested unit (below). ``eel_fetch`` is laid out at one thread, and the S
+select and R packet register that it holds are laid out alone at four
+threads in ``eel_fetch_issue``.
 
 The floorplan is sized for 50% utilization and placement aims at a density of
 0.60. ``eel_sched`` has 2809 ports, more than the edge of that die holds at
@@ -693,10 +723,12 @@ utilization. ``eel_flow``, ``eel_fetch`` and ``eel_regfile`` place their pins
 one track apart instead. ``eel_fetch_issue`` has 2946 ports on 511 um2 of
 cells. The edge of a die for 50% utilization has about 2840 tracks on M4 and
 M5, too few even one track apart, so its pins are placed one track apart on a
-die for 25% utilization, whose edge has 3935 tracks. Both corners are
-defined (``CORNERS`` = WC BC, the
-SS and FF libraries), and the flow repairs setup and hold against both, aiming
-20 ps past zero (``SETUP_SLACK_MARGIN`` and ``HOLD_SLACK_MARGIN``) because
+die for 25% utilization, whose edge has 3935 tracks. ``eel_bypass`` has 2491
+ports on 333 um2 of cells, more than the 2330 tracks of a die for 50%
+utilization, and its pins are placed one track apart on a die for 25%
+utilization as well, whose edge has 3210 tracks. Both corners are defined
+(``CORNERS`` = WC BC, the SS and FF libraries), and the flow repairs setup
+and hold against both, aiming 20 ps past zero (``SETUP_SLACK_MARGIN`` and ``HOLD_SLACK_MARGIN``) because
 detailed routing and the extracted parasitics take some slack back after the
 last repair. The ports take the unit budgets of ``syn/budgets.tcl``, and
 reset is timed, so recovery and removal are checked once the reset net has
@@ -704,33 +736,78 @@ been buffered in placement. The flow copies the constraints only when it
 synthesizes a unit, so ``syn/config.mk`` makes a newer budget table start the
 unit's layout again from synthesis.
 
-``eel_fetch`` is too large to be routed here at full size, so the S select
-and the R packet register, which it holds in ``eel_fetch_issue`` (instance
-``u_fetch.u_issue``), are laid out alone at four threads. The boundary of
-``eel_fetch_issue`` inside ``eel_fetch`` is a unit crossing with the same
-allowance of 70 ps. A net that enters ``eel_fetch`` and goes on to
-``eel_fetch_issue`` crosses both boundaries, and its worst path may run
-elsewhere in ``eel_fetch``, so the ports of such a nested unit are timed from
-the cells across its boundary, the loads inside it for an input and those
-outside for an output. The latest arrival and the earliest required time of
-those loads give ``a`` and ``s``, the crossings ``j`` and ``k`` are counted
-on the worst path through them, one for every boundary that the path passes,
-and the input delay follows the rule of the unit port budgets. For hold the
+Two nested units are laid out alone with budgets of their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instance
+     - Contents
+   * - ``eel_fetch_issue``
+     - ``u_fetch.u_issue``
+     - The S select and the R packet register of ``eel_fetch``
+   * - ``eel_bypass``
+     - ``u_regfile.g_slot[0].g_opnd[0].g_half[0].g_port.u_bypass``
+     - The bypass of the low half of operand a of slot 0, with no fixed id
+       bits
+
+The boundary of a nested unit is a unit crossing with the same allowance of
+70 ps. A net that enters ``eel_fetch`` and goes on to ``eel_fetch_issue``
+crosses both boundaries, and its worst path may run elsewhere in
+``eel_fetch``, so the ports of a nested unit are timed from the cells across
+its boundary, the loads inside it for an input and those outside for an
+output. The latest arrival and the earliest required time of those loads give
+``a`` and ``s``. The crossings ``j`` and ``k`` are counted on the worst path
+through them, one for every boundary of a top-level unit and of the nested
+unit itself that the path passes, where ``j`` ends where the path enters the
+unit for an input and where it leaves for an output. The boundaries of other
+nested units are not counted, as the blocks of the top-level units count
+none, so the budgets of one nested unit do not change when another is added.
+The input delay follows the rule of the unit port budgets. For hold the
 input delay is the earliest arrival at those loads less half of their hold
 slack. ``syn/synth.sh`` writes this timing to ``sta_nested_boundary.tsv``
-and finds the pass-through pairs of the nested unit with those of the other
-units. ``eel_fetch_issue`` has none, because its inputs end and its outputs
-start at the R register, and ``syn/budget.py`` fails on a nested unit that
-has one.
+and finds the pass-through pairs of the nested units with those of the other
+units.
+
+``eel_fetch_issue`` has no pass-through pair, because its inputs end and its
+outputs start at the R register. ``eel_bypass`` has no flop, and every path
+through it is a pass-through pair, from the id, the register array and the
+stage lanes to ``value_o``. A pair of a nested unit is placed on the period
+like the pair of a top-level unit, with the latest arrival at its input bit,
+its own delay and the earliest required time at its output bit. The crossings
+before it are those of its input bit up to its boundary, and those after it
+are the output boundary and the crossings that follow it on the worst path
+through the output bit.
+
+The six bypass ports with no fixed id bits, operand a of every slot and
+operand b of the D slots, are the largest (3154 cells each in the closing
+synthesis). Their worst paths have the same slack in the core, 662.4 ps from
+the load data of ``dmem_rsp_i`` into ``opnd_o``, so the first of them sets
+the budgets. The worst R-stage path of the core, 577.2 ps, runs through the
+low-half ports of the other b and c operands (3082 cells), whose ids are
+limited to R0 to R31. Timed alone on the closing netlist with its budgets
+(``--check-budgets``), the chosen port meets them with 179.2 ps of setup and
+89.8 ps of hold slack. Synthesized alone with the parameters of the table
+above, ``eel_bypass`` has 3347 cells, with a mix of cells that differs from
+that of the instance in the core. The parameters of the other two port sizes
+also give more cells alone (3157 against 3082 and 2055 against 2041), and
+without ``NUM_PAIRS`` the unit has 3600 cells, so the parameters, the
+``reg_id_t`` masks included, reach the flow. ``eel_bypass`` has been taken
+through floorplan only (``make pnr PNR_UNITS=eel_bypass
+PNR_STAGE=floorplan``). There its setup slack is 79.9 ps and its hold slack
+-5.9 ps, before the hold repair that the flow makes after global routing.
 
 The block of ``eel_fetch`` in the budget table does not count the boundary
-of ``eel_fetch_issue``, so the two blocks are not the two sides of one
-boundary. The check that the delays across a boundary add up to 2450 ps and
-20 ps is therefore not made for a nested unit, whose other side is the rest
-of ``eel_fetch`` with no budgets of its own. The other checks of
-``syn/budget.py`` and the unit timing of ``--check-budgets`` include it. A
-layout of ``eel_fetch`` that holds ``eel_fetch_issue`` as a block would need
-its own budgets built again with that boundary counted.
+of ``eel_fetch_issue``, nor does the block of ``eel_regfile`` count that of
+``eel_bypass``, so the blocks of a nested unit and of the unit that holds it
+are not the two sides of one boundary. The check that the delays across a
+boundary add up to 2450 ps and 20 ps is therefore not made for a nested
+unit, whose other side is the rest of the holding unit with no budgets of
+its own. The other checks of ``syn/budget.py`` and the unit timing of
+``--check-budgets`` include both nested units. A layout of ``eel_fetch`` or
+``eel_regfile`` that holds its nested unit as a block would need its own
+budgets built again with that boundary counted.
 
 The clock uncertainty keeps its skew estimate until the clock tree is built.
 ``syn/post_cts.tcl``, which the flow runs at the end of clock tree synthesis
