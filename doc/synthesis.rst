@@ -827,7 +827,8 @@ flop to the arrival at every input, but a ``set_max_delay`` or
 ``set_min_delay`` gets no clock latency at its output. The hook therefore
 applies the pass-through limits again, raised by the insertion delay of the
 reference flop (its latest arrival for the maximum and its earliest for the
-minimum). Before this was done, a run of ``eel_flow`` with the per-path
+minimum). ``eel_bypass`` has no flop and no tree, so its limits are not
+raised. Before this was done, a run of ``eel_flow`` with the per-path
 budgets entered the repair of the clock tree stage 128.7 ps short on
 ``en_e1_o[1]`` (the 20 ps repair margin included), a pass-through limit that
 had 89.8 ps of slack after placement, and it was stopped there. Timed on the
