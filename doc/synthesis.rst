@@ -696,7 +696,7 @@ routing, and ``synth`` or ``floorplan`` to check the set-up of a unit.
      - 8058
    * - ``eel_fetch``
      - ``NUM_THREADS`` = 1
-     - 49103 (81893 at ``NUM_THREADS`` = 4)
+     - 35158 (84715 in the full core at four threads)
    * - ``eel_sched``, ``eel_flow``, ``eel_ctl``
      - ``NUM_THREADS`` = 4
      - 8736, 21326, 7018
@@ -712,9 +712,11 @@ the registers. No size of the unit comes below 46000 cells, so the smallest
 size that meets the current budgets is laid out, two threads and 16
 registers (with 8 registers the unit synthesizes larger and misses by
 35 ps). Beside it, the largest bypass port is laid out alone at full size as
-a nested unit (below). ``eel_fetch`` is laid out at one thread, and the S
-select and R packet register that it holds are laid out alone at four
-threads in ``eel_fetch_issue``.
+a nested unit (below). ``eel_fetch`` is laid out at one thread, at which it
+builds one front end and one packet queue, and the S select and R packet
+register that it holds are laid out alone at four threads in
+``eel_fetch_issue``. One thread is a size for this layout only, which the
+core does not support.
 
 The floorplan is sized for 50% utilization and placement aims at a density of
 0.60. ``eel_sched`` has 2809 ports, more than the edge of that die holds at
