@@ -209,7 +209,8 @@ module eel_sched_fv
   // shadow pipeline
   // The registered decision removes the thread's packets in R to W in the
   // cycle it is seen. A write micro-op is not removed by a redirect, because
-  // its first pass has already locked the bank.
+  // its first pass has already locked the bank, and neither is an entry
+  // micro-op, which takes the committed state in its W.
   shadow_t [NumStages-1:0] shadow;
   shadow_t [NumStages-1:0] shadow_q;
   shadow_t [NumStages-1:0] shadow_d;
@@ -223,7 +224,8 @@ module eel_sched_fv
     shadow[StR] = entry;
     for (int s = 0; s < NumStages; s++) begin
       shadow_live[s] = shadow[s].valid && !wdec_hit[shadow[s].tid] &&
-                       !(s <= StE1 && redirect_hit[shadow[s].tid] && !shadow[s].mwr);
+                       !(s <= StE1 && redirect_hit[shadow[s].tid] && !shadow[s].mwr &&
+                         !shadow[s].irq);
     end
 
     shadow_d = '0;

@@ -137,11 +137,14 @@ module eel_sched
 
   // Both removals come from flops of eel_flow, so they clear pipe_o in the
   // cycle they are seen and every E2 request stays a flop-to-port path. The
-  // registered decision arrives one cycle after W and removes R to W.
+  // registered decision arrives one cycle after W and removes R to W. A
+  // redirect spares the write micro-op and the entry micro-op. The entry
+  // saves the committed PC and loop state in its own W, so an older branch
+  // whose redirect was owed does not put it on a wrong path.
   always_comb begin
     for (int s = 0; s < NumStages; s++) begin
       live[s] = valid_q[s] && !wdec_kill[tid_q[s]];
-      if (s <= StE1 && redirect_kill[tid_q[s]] && !mwr_q[s]) begin
+      if (s <= StE1 && redirect_kill[tid_q[s]] && !mwr_q[s] && !irq_st_q[s]) begin
         live[s] = 1'b0;
       end
       pipe_o[s].valid = live[s];
@@ -547,6 +550,7 @@ module eel_sched
     logic                valid;
     tid_t                tid;
     logic                mwr;
+    logic                irq;
     reg_mask_t           wr_short;
     reg_mask_t           wr_long;
     logic [NumPreds-1:0] pwr_short;
@@ -569,6 +573,7 @@ module eel_sched
       valid: valid_q[StR],
       tid: tid_q[StR],
       mwr: mwr_q[StR],
+      irq: irq_st_q[StR],
       wr_short: r_sum_q.wr_short,
       wr_long: r_sum_q.wr_long,
       pwr_short: r_sum_q.pwr_short,
@@ -584,7 +589,8 @@ module eel_sched
     shadow_mismatch = 1'b0;
     for (int s = 0; s < NumStages; s++) begin
       shadow_live[s] = shadow[s].valid && !wdec_kill[shadow[s].tid] &&
-                       !(s <= StE1 && redirect_kill[shadow[s].tid] && !shadow[s].mwr);
+                       !(s <= StE1 && redirect_kill[shadow[s].tid] && !shadow[s].mwr &&
+                         !shadow[s].irq);
       shadow_mismatch |= pipe_o[s].valid != shadow_live[s];
       shadow_mismatch |= shadow_live[s] && pipe_o[s].tid != shadow[s].tid;
     end
@@ -627,6 +633,49 @@ module eel_sched
   `EEL_ASSERT(ShortResultDistance, !sb_short_hit)
   `EEL_ASSERT(LongResultDistance, !sb_long_hit)
   `EEL_ASSERT(StoreAfterOlder, !sb_store_hit)
+
+  // entry micro-op and handler packet under redirects
+  // The records follow the grants to eel_fetch. An entry micro-op leaves R to
+  // W only by a park or exception of its thread. A redirect of the reserved
+  // thread must never reach a handler packet taken from the vector buffer,
+  // because the claim of eel_flow would then keep the younger packets with no
+  // handler packet among them. eel_flow holds an owed redirect for that.
+  logic [NumStages-1:0] entry_q;
+  logic [NumStages-1:0] handler_q;
+  tid_t [NumStages-1:0] track_tid_q;
+  logic                 entry_lost;
+  logic                 handler_redirected;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_q     <= '0;
+      handler_q   <= '0;
+      track_tid_q <= '0;
+    end else begin
+      entry_q[StR]     <= grant_o.irq;
+      handler_q[StR]   <= grant_o.vec;
+      track_tid_q[StR] <= grant_o.tid;
+      for (int s = StE1; s < NumStages; s++) begin
+        entry_q[s]     <= entry_q[s-1] && !wdec_kill[track_tid_q[s-1]];
+        handler_q[s]   <= handler_q[s-1] && pipe_o[s-1].valid;
+        track_tid_q[s] <= track_tid_q[s-1];
+      end
+    end
+  end
+
+  always_comb begin
+    entry_lost         = 1'b0;
+    handler_redirected = 1'b0;
+    for (int s = 0; s < NumStages; s++) begin
+      entry_lost |= entry_q[s] && !wdec_kill[track_tid_q[s]] &&
+                    !(pipe_o[s].valid && pipe_o[s].tid == track_tid_q[s]);
+      handler_redirected |= s <= StE1 && handler_q[s] && redirect_kill[track_tid_q[s]] &&
+                            !wdec_kill[track_tid_q[s]];
+    end
+  end
+
+  `EEL_ASSERT(EntryOnlyDecisionRemoves, !entry_lost)
+  `EEL_ASSERT(HandlerNotRedirected, !handler_redirected)
 
   // stage control
   `EEL_ASSERT(IssueRunning, !issue || state[sel_tid] == TS_RUNNING)
