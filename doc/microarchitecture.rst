@@ -101,8 +101,9 @@ registers for the fields it needs and qualifies them with ``pipe_o``. Two
 events remove packets, and both come from registers of ``eel_flow``:
 
 * ``redirect_o`` removes the thread's packets in S, R and E1 in the cycle it
-  is seen. A taken branch is decided at the end of E1, so its redirect is seen
-  during its E2.
+  is seen, except a memop write micro-op and an interrupt entry micro-op (see
+  Interrupts and debug access). A taken branch is decided at the end of E1, so
+  its redirect is seen during its E2.
 * ``wdec_q_o`` with ``park`` or ``exc`` removes the thread's packets in S, R,
   E1, E2, E3 and W in the cycle it is seen, which is the cycle after the
   decided packet's W (called W+1 below).
@@ -851,11 +852,17 @@ a woken thread whose replay has not issued, is abandoned with ``abandon_o``
 when the micro-op is sent.
 
 ``eel_flow`` takes the entry when the micro-op reaches W, unless STATUS.IE is
-clear by then, and writes the trace record of the interrupt in that W slot. An
-older packet's redirect removes the micro-op, and it is sent again. An older
-packet that faults or parks removes it with the other younger packets in the
-cycle after its own W, so the micro-op gets no decision, and the exception
-clears IE.
+clear by then, and writes the trace record of the interrupt in that W slot.
+The entry saves the committed PC in ELR in that W, after every older packet
+of the thread has committed, so a redirect of the thread is not needed to put
+the micro-op on the right path. A redirect does not remove the micro-op in S,
+R or E1, even when it comes late from an older branch. Only an older packet
+that faults or parks removes the micro-op, with the other younger packets in
+the cycle after its own W, so the micro-op gets no decision, and the exception
+clears IE. The micro-op is also granted in the cycle in which a redirect of its
+thread is seen, because ``eel_fetch`` builds it from the grant and not from the
+queue.
+``EntryOnlyDecisionRemoves`` of ``eel_sched`` checks the rule.
 
 The entry is cancelled (cover point ``IrqCancel`` of ``eel_flow_commit``) when
 the micro-op reaches W with IE clear. ``eel_sched`` selects the micro-op only
@@ -995,29 +1002,72 @@ A taken branch of the reserved thread issued before cycle 2 redirects fetch
 from E1, and its redirect is seen in its E2. The redirect port of
 ``eel_flow`` takes one redirect per cycle, with a W redirect (park, exception
 or entry) ahead of an E1 redirect and both ahead of an owed one. A redirect
-that loses the port stays owed, and every packet of the thread that reaches
-E1 while it is owed is doomed. A doomed entry micro-op is not removed. It
-travels to W and leaves with no decision, so ``eel_sched`` sends it again only
-in the next due turn after its W, eight cycles late.
+that loses the port stays owed and is sent in a later cycle in which the port
+is free.
 
-The micro-op therefore never follows an own packet of the reserved thread by
-one cycle. This is asserted by ``ResvEntryNotBehindOwn`` of ``eel_sched_irq``
+The micro-op never follows an own packet of the reserved thread by one
+cycle. This is asserted by ``ResvEntryNotBehindOwn`` of ``eel_sched_irq``
 and in the reservation proof. The turn after p is used only when turn p
-issued no own packet, so
-the youngest older packet that can redirect was issued at p-4 or earlier and
-reaches E1 at p-2 or earlier, and the micro-op reaches E1 at p+2 or p+3. The
-redirect is still owed there only if other threads take the port in every
-cycle from p-2 to p+1. A W redirect of a thread removes its packets in R to
-W in the next cycle, and an E1 redirect removes its packets in R and E1, so no
-thread takes the port in two consecutive cycles except by an E1 redirect
-followed by the W redirect of an older packet of its own. In interleaved mode
-every slot holds its owner's packet or a micro-op, which never redirects from
-E1, and a thread with an entry micro-op in flight issues nothing until the
-entry. At p+1 the W packet is the reserved thread's own packet of p-4, whose
-W redirect clears the owed one, and the E1 packet is the owner's packet of
-p-1. Every way in which other threads can take the port from p-2 to p
-removes or holds that packet, so the owed redirect is sent by p+1 at the
-latest, the micro-op is never doomed, and the bound of 12 cycles holds.
+issued no own packet, so the youngest older packet that can redirect was
+issued at p-4 or earlier and reaches E1 at p-2 or earlier. If its redirect
+takes the port, it is seen at p-1 at the latest, before the micro-op is sent.
+If it loses the port at p-2 and p-1, for example to the parks of two other
+threads in W, it is still owed when the micro-op is sent at p. It must then
+neither remove the micro-op nor reach the handler packet, which is a younger
+packet and would be removed. The claim of ``eel_flow`` would still keep the
+younger packets at the micro-op's W, so the thread would go on from the
+redirect target with IE clear and no handler packet. Three rules prevent
+both.
+
+* A redirect never removes an entry micro-op (see above).
+* ``eel_flow`` holds an owed redirect of the reserved thread while the thread
+  has a request that can be taken or an entry micro-op in R.
+* The entry micro-op clears the owed redirect of its thread in E1 and is never
+  doomed by it (Branches and loops).
+
+The owed redirect therefore costs no turn, and the handler packet issues at
+p+4. ``HandlerNotRedirected`` of ``eel_sched`` asserts that no redirect of a
+thread is seen while a handler packet taken from the vector buffer is in R or
+E1, other than with a park or exception of the thread. The table below shows
+the case with thread 0 reserved and own turns at 1, 5 and 9.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Thread 0 (reserved)
+     - Threads 1 and 2
+   * - 0
+     - Line rises
+     -
+   * - 1
+     - ``callr`` issues in the own turn (p-4)
+     -
+   * - 2
+     - Request seen
+     -
+   * - 3
+     - The callr is in E1 and loses the port, so its redirect is owed
+     - Load of thread 1 parks in W
+   * - 4
+     - The owed redirect loses the port again
+     - Load of thread 2 parks in W
+   * - 5
+     - Entry micro-op sent in the own turn (p). The owed redirect is held.
+     -
+   * - 6
+     - The callr passes W and commits its target to PC
+     -
+   * - 7
+     - Micro-op reaches E1 and clears the owed redirect
+     -
+   * - 9
+     - Handler packet issues with the micro-op in E3
+     -
+
+Without the hold, the owed redirect takes the port at 5 and is seen at 6 with
+the micro-op in R, which is kept. A micro-op removed there would be sent
+again at 9, and the handler packet would issue at 13.
 
 The case below was reduced from a random program. Thread 0 is reserved with
 own turns at 1, 5 and 9, and thread 1 takes its own interrupt just before.
@@ -1040,33 +1090,35 @@ own turns at 1, 5 and 9, and thread 1 takes its own interrupt just before.
    * - 3
      - The jumpr is in E1 and loses the port, so its redirect is owed
      - Entry micro-op in W redirects fetch to the vector
-   * - 4
-     - Owed redirect takes the port
-     -
    * - 5
-     - Redirect seen. Entry micro-op sent in the own turn.
+     - Entry micro-op sent in the own turn. The owed redirect is held.
      -
    * - 6
-     - The jumpr passes W
+     - The jumpr passes W and commits its target to PC
      -
    * - 7
-     - Micro-op reaches E1 with no redirect owed
+     - Micro-op reaches E1 and clears the owed redirect
      -
    * - 9
      - Handler packet issues with the micro-op in E3
      -
 
-When the micro-op could also take the turn after an own packet, it was sent
-at 2, reached E1 at 4 while the redirect was owed, left W at 7 with no
-decision and was sent again at 9, so the handler issued at 13.
+The micro-op is kept out of the turn after an own packet because a doomed
+micro-op, sent at 2 here, would leave W at 7 with no decision and be sent
+again at 9. With the micro-op exempt from doom and from removal by a
+redirect, the rule is no longer needed for the bound. A micro-op sent at 2
+would be kept by the redirect of the jumpr seen at 4.
 
-In dynamic mode three other threads can take the port in the four cycles from
+In dynamic mode three other threads can take the port in every cycle from
 p-2 to p+1 (a W redirect at p-2, a taken branch at p-1 and the park of an
-older packet of the same thread at p, and a taken branch at p+1). By the
-rules above the micro-op is then doomed and the handler issues at p+12, which
-exceeds the target. This needs four threads and has not been produced in
-simulation. ``eel_sched`` cannot prevent it, because it does not see the owed
-redirect of ``eel_flow``.
+older packet of the same thread at p, and a taken branch at p+1), so the
+redirect of the packet of p-4 can still be owed when the micro-op reaches E1
+at p+2 or p+3. It never removes the micro-op in S or R, it is held until the
+micro-op clears it in E1, and the packet of p-4 has committed its target to
+PC by then. The handler packet issues at p+4 from the vector buffer with no
+redirect of the thread left to remove it, and the micro-op takes the entry in
+its W with that PC in ELR. The worst case of the first table therefore holds
+in both modes, and so does the bound of 12 cycles.
 
 A debug access of a halted thread is a micro-op with ``ppkt_t.header.dbg`` set,
 which ``eel_sched`` grants in the thread's turn from ``dbg_req_o`` of
