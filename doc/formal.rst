@@ -118,14 +118,15 @@ thread.
 
 The shadow stages carry the thread, the issue cycle and the write masks, and
 lose entries by the rules of the stage control section: a redirect removes R
-and E1 except write micro-ops, and the registered park or exception decision
-removes R to W in the cycle it is seen. The harness also keeps the packet that
-left W in the last cycle, which the decision names. It asserts that ``pipe_o``
-matches the shadow stages and that the scheduler's copy of the decided packet
-(valid, thread, wait) matches the harness. Write, entry and debug micro-ops are
-checked like granted queue heads. In simulation, ``eel_sched`` keeps its own
-shadow of the stages after R and checks it with ``ShadowPipe``,
-``ShortResultDistance``, ``LongResultDistance`` and ``StoreAfterOlder``.
+and E1 except write and entry micro-ops, and the registered park or exception
+decision removes R to W in the cycle it is seen. The harness also keeps the
+packet that left W in the last cycle, which the decision names. It asserts that
+``pipe_o`` matches the shadow stages and that the scheduler's copy of the
+decided packet (valid, thread, wait) matches the harness. Write, entry and
+debug micro-ops are checked like granted queue heads. In simulation,
+``eel_sched`` keeps its own shadow of the stages after R and checks it with
+``ShadowPipe``, ``ShortResultDistance``, ``LongResultDistance`` and
+``StoreAfterOlder``.
 
 Commit atomicity
 ----------------
