@@ -139,8 +139,8 @@ module eel_sched
   // cycle they are seen and every E2 request stays a flop-to-port path. The
   // registered decision arrives one cycle after W and removes R to W. A
   // redirect spares the write micro-op and the entry micro-op. The entry
-  // saves the committed PC and loop state in its own W, so an older branch
-  // whose redirect was owed does not put it on a wrong path.
+  // saves the committed PC in its own W, so a late redirect of an older branch
+  // does not put it on a wrong path.
   always_comb begin
     for (int s = 0; s < NumStages; s++) begin
       live[s] = valid_q[s] && !wdec_kill[tid_q[s]];
