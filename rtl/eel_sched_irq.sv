@@ -129,10 +129,8 @@ module eel_sched_irq
 
   // The reserved thread sends its micro-op in its own turn or the one after,
   // so that its next own turn finds the micro-op in E2 or E3. The turn after
-  // is skipped while the thread's own packet of its turn is in R. A redirect
-  // of that packet that loses the port in E1 stays owed in eel_flow, and a
-  // micro-op one cycle behind would reach E1 doomed and be sent again only
-  // after its W.
+  // is skipped while the thread's own packet of its turn is in R, so the
+  // micro-op never follows an own packet by one cycle.
   assign resv_in_r = stage_valid_i[StR] && stage_tid_i[StR] == sched_cfg_i.resv_tid &&
                      !stage_mwr_i[StR] && !stage_irq_i[StR];
 
