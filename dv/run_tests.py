@@ -469,6 +469,12 @@ def abandon_problems(timed_log, packets):
 
 PARK_RECORD_RE = re.compile(r"(\d+) T(\d+) [0-9a-f]{8} (?:C|X ([0-9a-f]{4})) ")
 ANSWER_RE = re.compile(r"(\d+) (retry|error) T(\d+) port\d$")
+# interrupt causes are 0x80 + line, and no exception sets bit 7 (a trap gives 0x05 + u8 << 8)
+CAUSE_IRQ_BIT = 0x80
+
+
+def is_entry(cause):
+    return cause is not None and bool(cause & CAUSE_IRQ_BIT)
 
 
 # Packets that parked, from the answers other than OK and the records of the timed log. The
@@ -503,7 +509,8 @@ def park_events(timed_log):
     problems = []
     for tid, cycles in sorted(answers.items()):
         outcome = records.get(tid, {})
-        faults = {cycle for cycle, cause in outcome.items() if cause is not None and cause < 0x80}
+        faults = {cycle for cycle, cause in outcome.items()
+                  if cause is not None and not is_entry(cause)}
         removed_until = -1
         for cycle in sorted(cycles):
             if cycle <= removed_until or cycle in faults or cycle - 1 in faults:
@@ -516,7 +523,7 @@ def park_events(timed_log):
                                     f"record is not a data error ({after})")
             elif after == "none":
                 parks.append((cycle, tid))
-            elif after is None or after < 0x80:
+            elif not is_entry(after):
                 problems.append(f"T{tid} answered RETRY in cycle {cycle}, but the packet has a "
                                 f"record in the next cycle")
             else:
@@ -612,7 +619,7 @@ def counter_problems(timed_log, image, config, control, threads):
     issues = {}
     mac_events = []
     for cycle, tid, pc, cause in log["records"]:
-        if cause is None or cause < 0x80:
+        if not is_entry(cause):
             issue = cycle - ISSUE_TO_RECORD
             issues.setdefault(tid, []).append((issue - MEMOP_RECORD_DELAY, issue))
         if cause is None and macs(pc):
@@ -621,7 +628,7 @@ def counter_problems(timed_log, image, config, control, threads):
         issue = cycle + 1 - ISSUE_TO_RECORD
         issues.setdefault(tid, []).append((issue, issue))
     park_counts = [(cycle + 1, cycle + 1, 1) for cycle, _ in parks]
-    entries = any(cause is not None and cause >= 0x80 for *_, cause in log["records"])
+    entries = any(is_entry(cause) for *_, cause in log["records"])
     bounded = (not entries and "irq" not in config and control != "route"
                and not image_has_memop(image))
 
