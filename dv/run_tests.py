@@ -161,7 +161,9 @@ TWO_THREAD_RESV_RUNS = [Run(0, 33, 10, 10, 2, inject_threads=0x1),
 TWO_THREAD_SUFFIX = "@t2"
 
 # soak programs: the shape of a program follows from its seed, so a seed on the command line
-# is enough to repeat it. Rows 8 to 15 add the later shapes to rows 0 to 7.
+# is enough to repeat it. Rows 8 to 15 add the later shapes to rows 0 to 7, and rows 16 and 17
+# hold the interrupt traffic of the reserved thread. Seeds below SOAK_TRAFFIC_FIRST keep the
+# sixteen rows that they were run with.
 ALL_SHAPES = ("--memops", "--vector", "--loops", "--addressing")
 LATER_SHAPES = ("--shared", "--duplex", "--brev", "--calls")
 SOAK_SHAPES = [
@@ -182,7 +184,11 @@ SOAK_SHAPES = [
                                        "--calls"),
     ("--threads", "3", "--memops", "--loops", "--packets", "100", "--shared", "--duplex"),
     ("--vector", "--addressing", "--packets", "100", "--duplex", "--brev", "--calls"),
+    ("--traffic",),
+    ("--traffic", "--memops", "--vector", "--addressing", "--duplex"),
 ]
+SOAK_TRAFFIC_FIRST = 7_000_000
+SOAK_EARLIER_ROWS = 16
 MEMOP_SHAPES = ("--memops", "--shared")
 SOAK_PREFIX = "soak_"
 GENERATED_PREFIXES = ("rand_", SOAK_PREFIX)
@@ -362,9 +368,11 @@ def mask_stores(threads, masked, registers=()):
     return {tid: [STORE_RE.sub(replace, row) for row in rows] for tid, rows in threads.items()}
 
 
-# a generated program must stay legal, and the plain ISS run takes no interrupt
+# a generated program must stay legal, and the plain ISS run takes no interrupt. The traps
+# of the traffic shape are its only exceptions.
 def generated_exceptions(log_text):
-    rows = [row for row in log_text.splitlines() if re.match(r"T\d [0-9a-f]{8} X ", row)]
+    rows = [row for row in log_text.splitlines()
+            if re.match(r"T\d [0-9a-f]{8} X (?![0-9a-f]{2}05 )", row)]
     if not rows:
         return []
     return [f"the generated program took {len(rows)} exceptions on the ISS, first '{rows[0]}'"]
@@ -1400,9 +1408,15 @@ def random_cases(quick, filters):
     return cases
 
 
+def soak_row(seed):
+    if seed < SOAK_TRAFFIC_FIRST:
+        return seed % SOAK_EARLIER_ROWS
+    return seed % len(SOAK_SHAPES)
+
+
 # every thread ends with a load that parks on an l2 fill, which the reset in mid-traffic waits for
 def soak_shape(seed):
-    return SOAK_SHAPES[seed % len(SOAK_SHAPES)] + ("--l2-touch",)
+    return SOAK_SHAPES[soak_row(seed)] + ("--l2-touch",)
 
 
 def soak_cases(first, count):
@@ -1461,7 +1475,7 @@ def soak_summary(results, first, count):
     for row in results:
         match = re.match(rf"{SOAK_PREFIX}(\d+)", row[0])
         if match:
-            shapes.setdefault(int(match.group(1)) % len(SOAK_SHAPES), []).append(row)
+            shapes.setdefault(soak_row(int(match.group(1))), []).append(row)
     for shape, rows in sorted(shapes.items()):
         runs = [row for row in rows if row[1].startswith("mode=")]
         passed = sum(1 for row in runs if row[2])

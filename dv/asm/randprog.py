@@ -51,7 +51,8 @@ WIDE_CODE_STRIDE = 0x2000
 VECTOR_OFFSET = 0x1F00
 IRQ_VECTOR = 0x60
 IRQ_LINES = 32
-SHAPES = ("memops", "vector", "loops", "addressing", "irq", "shared", "duplex", "brev", "calls")
+SHAPES = ("memops", "vector", "loops", "addressing", "irq", "shared", "duplex", "brev", "calls",
+          "traffic")
 PACKET_SHAPES = ("memops", "vector", "loops", "addressing", "shared", "duplex", "brev", "calls")
 
 # words that the memops of every thread share, one op class per word so that the final value
@@ -69,6 +70,20 @@ BREV_STRIDE = 0x1_0000
 # link words of the subroutines, beyond the reach of the memops through R16
 STACK_OFFSET = 0x200
 CALL_LEVELS = 3
+
+# the traffic shape: a reserved thread that branches, calls and returns under its own lines,
+# beside threads that park on new L2 lines, trap, branch and take their lines
+TRAFFIC_COUNT = 17
+PARK_POINTER = 26
+TRAP_COUNT = 28
+TRAP_VECTOR = 0x50
+# one 64 KB block of L2 lines per thread, walked a line at a time so that each access misses
+PARK_REGION = 0x1004_0000
+PARK_STRIDE = 0x1_0000
+PARK_LINES = 1000
+LEAVES = 3
+# shapes whose registers or loops the traffic shape would disturb
+TRAFFIC_EXCLUDES = ("loops", "irq", "shared", "brev", "calls")
 
 # destinations that a three-bit duplex register field can name
 DUPLEX_NARROW = [reg for reg in DATA_REGS if reg < 8]
@@ -103,6 +118,7 @@ class Generator:
         self.shared_words = []
         self.shared_operand = {}
         self.subroutines = {}
+        self.reserved = None
 
     def label(self, tid):
         self.label_count += 1
@@ -631,6 +647,8 @@ class Generator:
 
     def thread(self, tid, packets):
         rng = self.rng
+        if "traffic" in self.shapes:
+            return self.traffic_thread(tid)
         stride = WIDE_CODE_STRIDE if self.shapes else CODE_STRIDE
         lines = [f".org {0x200 + tid * stride:#x}", f"thread{tid}:",
                  f"  li r1, {TCM_REGION + tid * TCM_STRIDE:#x}",
@@ -706,6 +724,202 @@ class Generator:
         lines.append("  rte")
         return lines
 
+    # a counted loop of one or two packets that branches back while its count is above 1
+    def back_loop(self, tid, lines, inner=None):
+        rng = self.rng
+        top = self.label(tid)
+        lines.append(f"  movi r{TRAFFIC_COUNT}, {rng.randint(2, 6)}")
+        lines.append(f"{top}:")
+        if inner is not None and rng.random() < 0.5:
+            inner(tid, lines)
+        pred = rng.randint(0, 3)
+        items = [f"cmpi.gt p{pred}, r{TRAFFIC_COUNT}, 1",
+                 f"addi r{TRAFFIC_COUNT}, r{TRAFFIC_COUNT}, -1",
+                 f"if p{pred}.new jump {top}"]
+        rng.shuffle(items)
+        lines.append("  { " + " ; ".join(items) + " }")
+
+    # a forward branch over one or two packets, taken unless it is a random compare
+    def forward_branch(self, tid, lines):
+        rng = self.rng
+        target = self.label(tid)
+        pred = rng.randint(0, 3)
+        source = rng.choice(DATA_REGS)
+        kind = rng.random()
+        if kind < 0.35:
+            items = [f"jump {target}"]
+            if rng.random() < 0.5:
+                items.append(self.alu(rng.choice(DATA_REGS)))
+            rng.shuffle(items)
+            lines.append("  { " + " ; ".join(items) + " }")
+        elif kind < 0.6:
+            lines.append(f"  {{ cmp.eq p{pred}, r{source}, r{source} ; if p{pred}.new jump {target} }}")
+        elif kind < 0.8:
+            lines.append(f"  cmpjump.eq p{pred}, r{source}, r{source}, {target}")
+        else:
+            lines.append(f"  {{ {self.producer(pred)} ; {self.condition(pred, True)} jump {target} }}")
+        for _ in range(rng.randint(1, 2)):
+            lines.append("  " + self.alu_packet())
+        lines.append(f"{target}:")
+
+    # a call of a leaf, directly or through R27, sometimes on a predicate that is always true
+    def leaf_call(self, tid, lines):
+        rng = self.rng
+        kind = rng.random()
+        if kind < 0.4:
+            flow = f"call thread{tid}_leaf{rng.randrange(LEAVES)}"
+        else:
+            flow = f"callr r{CALL_TARGET}"
+        if rng.random() < 0.3:
+            pred = rng.randint(0, 3)
+            source = rng.choice(DATA_REGS)
+            lines.append(f"  {{ cmp.eq p{pred}, r{source}, r{source} ; if p{pred}.new {flow} }}")
+            return
+        items = [flow]
+        if rng.random() < 0.4:
+            items.append(self.alu(rng.choice(DATA_REGS)))
+        rng.shuffle(items)
+        lines.append("  { " + " ; ".join(items) + " }")
+
+    def reserved_item(self, tid, lines):
+        rng = self.rng
+        kind = rng.random()
+        if kind < 0.3:
+            self.back_loop(tid, lines, self.leaf_call)
+        elif kind < 0.55:
+            self.leaf_call(tid, lines)
+        elif kind < 0.85:
+            self.forward_branch(tid, lines)
+        else:
+            lines.append("  " + self.body_packet())
+        return 0
+
+    # a load or store that misses on the next L2 line of the thread and parks, sometimes with a
+    # taken jump right behind it
+    def park(self, tid, lines):
+        rng = self.rng
+        reg = rng.choice(DATA_REGS)
+        if rng.random() < 0.6:
+            access = f"memw r{reg}, [r{PARK_POINTER}++{L2_LINE}]"
+        else:
+            access = f"memw [r{PARK_POINTER}++{L2_LINE}], r{reg}"
+        items = [access]
+        if rng.random() < 0.3:
+            items.append(self.alu(rng.choice([item for item in DATA_REGS if item != reg])))
+        rng.shuffle(items)
+        lines.append("  { " + " ; ".join(items) + " }")
+        if rng.random() < 0.5:
+            target = self.label(tid)
+            lines.append(f"  {{ jump {target} ; {self.access(rng.choice(PAIR_REGS), False, 1)} }}")
+            lines.append("  " + self.alu_packet())
+            lines.append(f"{target}:")
+
+    def traffic_item(self, tid, lines):
+        rng = self.rng
+        kind = rng.random()
+        if kind < 0.3:
+            self.park(tid, lines)
+            return 1
+        if kind < 0.45:
+            items = [f"trap {rng.randint(0, 255)}"]
+            if rng.random() < 0.4:
+                items.append(self.alu(rng.choice(DATA_REGS)))
+            rng.shuffle(items)
+            lines.append("  { " + " ; ".join(items) + " }")
+        elif kind < 0.65:
+            self.back_loop(tid, lines, lambda tid, lines: lines.append("  " + self.alu_packet()))
+        elif kind < 0.85:
+            self.forward_branch(tid, lines)
+        else:
+            lines.append("  " + self.body_packet())
+        return 0
+
+    # one loop over a body of branches, calls and returns for the reserved thread, or of parks,
+    # traps and branches for the others, with IE set throughout but in the handlers
+    def traffic_thread(self, tid):
+        rng = self.rng
+        base = 0x200 + tid * WIDE_CODE_STRIDE
+        lines = [f".org {base:#x}", f"thread{tid}:",
+                 f"  li r1, {TCM_REGION + tid * TCM_STRIDE:#x}",
+                 f"  li r2, {L2_REGION + tid * L2_STRIDE:#x}",
+                 f"  li r{HANDLER_CAUSE}, thread{tid}_vectors",
+                 f"  tfrcr evb, r{HANDLER_CAUSE}"]
+        for reg in DATA_REGS:
+            lines.append(f"  movi r{reg}, {rng.randint(-32768, 32767)}")
+        if "addressing" in self.shapes:
+            self.addressing_setup(tid, lines)
+        lines.append(f"  li r{PARK_POINTER}, {PARK_REGION + tid * PARK_STRIDE:#x}")
+        lines.append(f"  li r{CALL_TARGET}, thread{tid}_leaf{rng.randrange(LEAVES)}")
+        lines.append(f"  movi r{HANDLER_CAUSE}, 1")
+        lines.append(f"  tfrcr status, r{HANDLER_CAUSE}")
+
+        body = []
+        parks = 0
+        item = self.reserved_item if tid == self.reserved else self.traffic_item
+        for _ in range(rng.randint(4, 8)):
+            parks += item(tid, body)
+        passes = rng.randint(30, 80)
+        if parks:
+            passes = min(passes, PARK_LINES // parks)
+        top = self.label(tid)
+        lines.append(f"  loop1 {top}, {passes}")
+        lines.append(f"{top}:")
+        lines.extend(body)
+        lines.append(f"  {self.body_packet()} :endloop1")
+
+        if self.touch:
+            lines.append(f"  li r{SCRATCH}, {L2_TOUCH + tid * L2_LINE:#x}")
+            lines.append(f"  memw r3, [r{SCRATCH}+0]")
+        lines.append(f"thread{tid}_done:")
+        lines.append("  wait")
+        lines.append(f"  jump thread{tid}_done")
+
+        for index in range(LEAVES):
+            lines.append(f"thread{tid}_leaf{index}:")
+            kind = rng.random()
+            if kind < 0.4:
+                lines.append(f"  jumpr r{LINK}")
+            elif kind < 0.7:
+                lines.append(f"  {{ {self.alu(rng.choice(DATA_REGS))} ; jumpr r{LINK} }}")
+            else:
+                pred = rng.randint(0, 3)
+                source = rng.choice(DATA_REGS)
+                lines.append("  " + self.alu_packet())
+                lines.append(f"  {{ cmp.eq p{pred}, r{source}, r{source} ; if p{pred}.new jumpr r{LINK} }}")
+                lines.append(f"  jumpr r{LINK}")
+
+        vectors = base + VECTOR_OFFSET
+        lines.append(f".org {vectors:#x}")
+        lines.append(f"thread{tid}_vectors:")
+        lines.append(f".org {vectors + TRAP_VECTOR:#x}")
+        lines.append(f"  {{ addi r{TRAP_COUNT}, r{TRAP_COUNT}, 1 ; rte }}")
+        lines.append(f".org {vectors + IRQ_VECTOR:#x}")
+        lines.append(f"  {{ tfrrc r{HANDLER_CAUSE}, cause ; addi r{HANDLER_COUNT}, r{HANDLER_COUNT}, 1 }}")
+        if rng.random() < 0.5:
+            lines.append(f"  memw.add [r1+{rng.randrange(0, DATA_BYTES, 4)}], r{HANDLER_CAUSE}")
+        lines.append("  rte")
+        return lines
+
+    # two dense pulse trains for the reserved thread and one or two sparser ones for each other
+    def traffic_irq_config(self, tids):
+        rng = self.rng
+        lines = rng.sample(range(IRQ_LINES), 2 * len(tids))
+        items = []
+        for tid in tids:
+            reserved = tid == self.reserved
+            for _ in range(2 if reserved else rng.randint(1, 2)):
+                if reserved:
+                    width = rng.randint(1, 12)
+                    period = rng.randint(max(width + 12, 30), 90)
+                    start, count = rng.randint(40, 300), rng.randint(20, 100)
+                else:
+                    width = rng.randint(1, 20)
+                    period = rng.randint(width + 10, 150)
+                    start, count = rng.randint(0, 400), rng.randint(10, 60)
+                items.append(f"{lines.pop()}:{tid}:{rng.randint(0, 15)}:{start}:{count}:{period}:"
+                             f"{width}")
+        return ",".join(items)
+
     def subroutines_of(self, tid, lines):
         for level, name in self.subroutines.get(tid, []):
             self.subroutine(tid, level, name, lines)
@@ -733,6 +947,10 @@ class Generator:
         lines.append(".config max_cycles=200000")
         if "irq" in self.shapes:
             lines.append(f".config irq={self.irq_config(tids)}")
+        if "traffic" in self.shapes:
+            self.reserved = rng.choice(tids)
+            lines.append(f".config resv={self.reserved}")
+            lines.append(f".config irq={self.traffic_irq_config(tids)}")
         config_end = len(lines)
         lines.append("")
         lines.append(".data")
@@ -785,6 +1003,8 @@ def main():
     if args.seed is None:
         parser.error("--seed is required")
     shapes = [shape for shape in SHAPES if getattr(args, shape)]
+    if "traffic" in shapes and set(shapes) & set(TRAFFIC_EXCLUDES):
+        parser.error(f"--traffic takes none of --{', --'.join(TRAFFIC_EXCLUDES)}")
     text = Generator(args.seed, shapes, args.l2_touch).program(args.seed, args.packets,
                                                              args.threads)
     if args.output:
