@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import random
+import re
 import sys
 
 SEEDS = [1, 2, 3, 17, 42, 1234]
@@ -90,6 +91,7 @@ DUPLEX_NARROW = [reg for reg in DATA_REGS if reg < 8]
 
 MEMOP_SIZES = [("memb", 1), ("memh", 2), ("memw", 4)]
 MEMOP_OPS = ["add", "sub", "and", "or"]
+MEMOP_RE = re.compile(r"\bmem[bhw]\.(?:add|sub|and|or) ")
 LANES = ["b", "h", "w", "d"]
 XU_LANE_OPS = ["vadd", "vsub", "vmax", "vmin", "vmaxu", "vminu"]
 XU_SHIFTS = ["vasl", "vasr", "vlsr"]
@@ -858,6 +860,14 @@ class Generator:
         item = self.reserved_item if tid == self.reserved else self.traffic_item
         for _ in range(rng.randint(4, 8)):
             parks += item(tid, body)
+
+        # the reset in mid-traffic waits for a fill and the reset on a lock for a memop, so a
+        # body that drew neither gets one, and the draws of every other body are kept
+        if tid != self.reserved and not parks:
+            self.park(tid, body)
+            parks = 1
+        if "memops" in self.shapes and not any(MEMOP_RE.search(line) for line in body):
+            body.append("  " + self.memop_packet())
         passes = rng.randint(30, 80)
         if parks:
             passes = min(passes, PARK_LINES // parks)
