@@ -161,7 +161,9 @@ TWO_THREAD_RESV_RUNS = [Run(0, 33, 10, 10, 2, inject_threads=0x1),
 TWO_THREAD_SUFFIX = "@t2"
 
 # soak programs: the shape of a program follows from its seed, so a seed on the command line
-# is enough to repeat it. Rows 8 to 15 add the later shapes to rows 0 to 7.
+# is enough to repeat it. Rows 8 to 15 add the later shapes to rows 0 to 7, and rows 16 and 17
+# hold the interrupt traffic of the reserved thread. Seeds below SOAK_TRAFFIC_FIRST keep the
+# sixteen rows that they were run with.
 ALL_SHAPES = ("--memops", "--vector", "--loops", "--addressing")
 LATER_SHAPES = ("--shared", "--duplex", "--brev", "--calls")
 SOAK_SHAPES = [
@@ -182,7 +184,11 @@ SOAK_SHAPES = [
                                        "--calls"),
     ("--threads", "3", "--memops", "--loops", "--packets", "100", "--shared", "--duplex"),
     ("--vector", "--addressing", "--packets", "100", "--duplex", "--brev", "--calls"),
+    ("--traffic",),
+    ("--traffic", "--memops", "--vector", "--addressing", "--duplex"),
 ]
+SOAK_TRAFFIC_FIRST = 7_000_000
+SOAK_EARLIER_ROWS = 16
 MEMOP_SHAPES = ("--memops", "--shared")
 SOAK_PREFIX = "soak_"
 GENERATED_PREFIXES = ("rand_", SOAK_PREFIX)
@@ -362,9 +368,11 @@ def mask_stores(threads, masked, registers=()):
     return {tid: [STORE_RE.sub(replace, row) for row in rows] for tid, rows in threads.items()}
 
 
-# a generated program must stay legal, and the plain ISS run takes no interrupt
+# a generated program must stay legal, and the plain ISS run takes no interrupt. The traps
+# of the traffic shape are its only exceptions.
 def generated_exceptions(log_text):
-    rows = [row for row in log_text.splitlines() if re.match(r"T\d [0-9a-f]{8} X ", row)]
+    rows = [row for row in log_text.splitlines()
+            if re.match(r"T\d [0-9a-f]{8} X (?![0-9a-f]{2}05 )", row)]
     if not rows:
         return []
     return [f"the generated program took {len(rows)} exceptions on the ISS, first '{rows[0]}'"]
@@ -469,6 +477,12 @@ def abandon_problems(timed_log, packets):
 
 PARK_RECORD_RE = re.compile(r"(\d+) T(\d+) [0-9a-f]{8} (?:C|X ([0-9a-f]{4})) ")
 ANSWER_RE = re.compile(r"(\d+) (retry|error) T(\d+) port\d$")
+# interrupt causes are 0x80 + line, and no exception sets bit 7 (a trap gives 0x05 + u8 << 8)
+CAUSE_IRQ_BIT = 0x80
+
+
+def is_entry(cause):
+    return cause is not None and bool(cause & CAUSE_IRQ_BIT)
 
 
 # Packets that parked, from the answers other than OK and the records of the timed log. The
@@ -503,7 +517,8 @@ def park_events(timed_log):
     problems = []
     for tid, cycles in sorted(answers.items()):
         outcome = records.get(tid, {})
-        faults = {cycle for cycle, cause in outcome.items() if cause is not None and cause < 0x80}
+        faults = {cycle for cycle, cause in outcome.items()
+                  if cause is not None and not is_entry(cause)}
         removed_until = -1
         for cycle in sorted(cycles):
             if cycle <= removed_until or cycle in faults or cycle - 1 in faults:
@@ -516,7 +531,7 @@ def park_events(timed_log):
                                     f"record is not a data error ({after})")
             elif after == "none":
                 parks.append((cycle, tid))
-            elif after is None or after < 0x80:
+            elif not is_entry(after):
                 problems.append(f"T{tid} answered RETRY in cycle {cycle}, but the packet has a "
                                 f"record in the next cycle")
             else:
@@ -612,7 +627,7 @@ def counter_problems(timed_log, image, config, control, threads):
     issues = {}
     mac_events = []
     for cycle, tid, pc, cause in log["records"]:
-        if cause is None or cause < 0x80:
+        if not is_entry(cause):
             issue = cycle - ISSUE_TO_RECORD
             issues.setdefault(tid, []).append((issue - MEMOP_RECORD_DELAY, issue))
         if cause is None and macs(pc):
@@ -621,7 +636,7 @@ def counter_problems(timed_log, image, config, control, threads):
         issue = cycle + 1 - ISSUE_TO_RECORD
         issues.setdefault(tid, []).append((issue, issue))
     park_counts = [(cycle + 1, cycle + 1, 1) for cycle, _ in parks]
-    entries = any(cause is not None and cause >= 0x80 for *_, cause in log["records"])
+    entries = any(is_entry(cause) for *_, cause in log["records"])
     bounded = (not entries and "irq" not in config and control != "route"
                and not image_has_memop(image))
 
@@ -1393,9 +1408,15 @@ def random_cases(quick, filters):
     return cases
 
 
+def soak_row(seed):
+    if seed < SOAK_TRAFFIC_FIRST:
+        return seed % SOAK_EARLIER_ROWS
+    return seed % len(SOAK_SHAPES)
+
+
 # every thread ends with a load that parks on an l2 fill, which the reset in mid-traffic waits for
 def soak_shape(seed):
-    return SOAK_SHAPES[seed % len(SOAK_SHAPES)] + ("--l2-touch",)
+    return SOAK_SHAPES[soak_row(seed)] + ("--l2-touch",)
 
 
 def soak_cases(first, count):
@@ -1454,7 +1475,7 @@ def soak_summary(results, first, count):
     for row in results:
         match = re.match(rf"{SOAK_PREFIX}(\d+)", row[0])
         if match:
-            shapes.setdefault(int(match.group(1)) % len(SOAK_SHAPES), []).append(row)
+            shapes.setdefault(soak_row(int(match.group(1))), []).append(row)
     for shape, rows in sorted(shapes.items()):
         runs = [row for row in rows if row[1].startswith("mode=")]
         passed = sum(1 for row in runs if row[2])
