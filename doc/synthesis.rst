@@ -360,7 +360,10 @@ the S select and the R packet register moved into ``eel_fetch`` missed by
 0.3 ps on ten ``imem_req_o`` outputs, driven from the line window pointer
 ``hd_q`` of a fetch thread through the request arbiter. The request address is
 now an and-or over the one-hot fetch grant instead of a mux on the encoded
-thread number, and that path has 77.4 ps.
+thread number, and that path has 77.9 ps. The change that keeps the entry
+micro-op through an owed redirect adds the reserved thread's hold to the
+redirect select of ``eel_flow``, whose worst E1 path now ends at
+``owed_pc_q`` with 722.4 ps.
 
 .. list-table::
    :header-rows: 1
@@ -368,7 +371,7 @@ thread number, and that path has 77.4 ps.
    * - Result
      - Value
    * - Worst setup slack
-     - 77.4 ps
+     - 77.9 ps
    * - Failing endpoints
      - 0 of 23943
    * - Input-to-output paths
@@ -382,7 +385,7 @@ own ``seq_pc`` and ``next_pc``), and the S select with the R packet register,
 which came from ``eel_sched``. ``eel_flow`` holds about 3000 flops, of which
 the running and the committed loop registers take 1024 and the PC, ELR, SSR
 and CAUSE of the four threads 512. ``eel_sched`` no longer holds packets and
-has 3984 cells.
+has 4177 cells.
 
 .. list-table::
    :header-rows: 1
@@ -391,34 +394,34 @@ has 3984 cells.
      - Cells
      - Budget
    * - ``eel_fetch``
-     - 84715
+     - 84563
      - 30000
    * - ``eel_sched``
-     - 3984
+     - 4177
      - 10000
    * - ``eel_regfile``
-     - 95609
+     - 95986
      - 110000
    * - ``eel_xu`` X0
-     - 23416
+     - 23251
      - 28000
    * - ``eel_xu`` X1
-     - 23238
+     - 23003
      - 28000
    * - ``eel_du`` D0
-     - 8048
+     - 8209
      - 9000
    * - ``eel_du`` D1
-     - 8098
+     - 8145
      - 9000
    * - ``eel_flow``
-     - 21384
+     - 20912
      - 15000
    * - ``eel_ctl``
-     - 7022
+     - 7329
      - 8000
    * - Total
-     - 275516
+     - 275577
      - 240000
 
 The table gives the worst setup path of every stage in the units that set
@@ -434,59 +437,59 @@ end register.
      - End register
    * - S
      - ``eel_sched``
-     - 721.9
+     - 792.7
      - ``pipe_o`` (stage valid of R)
    * - S
      - ``eel_fetch``
-     - 321.0
-     - ``head_q`` (queue shift on a grant, from a stage flop of ``eel_sched``)
+     - 346.3
+     - ``vec_ready_o`` (vector buffer ready, from the decode stage register)
    * - R
      - ``eel_regfile``
-     - 577.2
+     - 577.9
      - ``opnd_o`` (load data from a port)
    * - R
      - ``eel_flow``
-     - 1267.7
+     - 1246.2
      - ``e1_pkt_q`` (from the R register through the R decoder)
    * - R
      - ``eel_xu`` X1
-     - 1822.0
+     - 1809.8
      - ``e1_q`` (from the R register through the R decoder)
    * - E1
      - ``eel_flow``
-     - 754.7
+     - 722.4
      - ``owed_pc_q``
    * - E1
      - ``eel_xu`` X1
-     - 888.1
+     - 788.4
      - ``e2_q``
    * - E1
-     - ``eel_du`` D1
-     - 1087.2
+     - ``eel_du`` D0
+     - 1030.8
      - ``lane_e2_o``
    * - E2
      - ``eel_xu`` X0 and X1
-     - 1134.2
+     - 1165.8
      - ``e3_q``
    * - E3
      - ``eel_sched``
-     - 1319.7
+     - 1318.6
      - ``wake_w_q`` (from ``dmem_wake_i``)
    * - W
-     - ``eel_du`` D1
-     - 767.8
+     - ``eel_du`` D0 and D1
+     - 716.3
      - ``kept_q`` (response code)
    * - W
      - ``eel_regfile``
-     - 735.8
+     - 728.0
      - ``value_q`` (commit enable)
    * - Other
      - ``eel_ctl``
-     - 604.8
+     - 674.7
      - ``irq_cfg_q`` (AXI address)
    * - Output
      - ``eel_fetch``
-     - 77.4
+     - 77.9
      - ``imem_req_o`` (from the line window pointer ``hd_q``)
 
 .. list-table::
@@ -495,18 +498,18 @@ end register.
    * - Port-to-flop path
      - Slack (ps)
    * - Load data to the E1 operands
-     - 577.2
+     - 577.9
    * - Retry code to the commit enables
-     - 766.7
+     - 736.3
    * - Response code to the DU replay entries
-     - 767.8
+     - 716.3
 
 Every path across units keeps its allowances. The grant now runs from the
 summary flops of ``eel_fetch`` through the ``eel_sched`` hazard check and
-arbitration back into the ``eel_fetch`` select, two crossings, with 532.5 ps
+arbitration back into the ``eel_fetch`` select, two crossings, with 515.5 ps
 to spare. Before the move it ran from the scheduling configuration in
 ``eel_ctl`` through five crossings and was 86.5 ps short. The E1 slot enables
-and the E1 request permission keep their allowances with more than 880 ps to
+and the E1 request permission keep their allowances with more than 870 ps to
 spare, so their RTL is left as it is. The worst path through the slot
 enables starts at the E1 micro-op register of a DU, whose compare enable
 selects the ``.new`` source in ``eel_flow``, and not at the operand flops of
@@ -525,46 +528,51 @@ misalignment of the other and crosses four or five boundaries.
      - Allowance (ps)
      - Units in order
    * - ``grant``
-     - 672.5
+     - 655.5
      - 2
      - 140
      - ``eel_fetch``, ``eel_sched``, ``eel_fetch``
    * - ``enable``
-     - 1087.2
+     - 1030.8
      - 2
      - 140
-     - ``eel_du`` D1, ``eel_flow``, ``eel_du`` D1
+     - ``eel_du`` D1, ``eel_flow``, ``eel_du`` D0
    * - ``enable_operand``
-     - 1112.2
+     - 1088.5
      - 3
      - 210
-     - ``eel_regfile``, ``eel_xu`` X0, ``eel_flow``, ``eel_du`` D1
+     - ``eel_regfile``, ``eel_xu`` X1, ``eel_flow``, ``eel_du`` D0
    * - ``request``
-     - 1191.0
+     - 1174.8
      - 4
      - 280
-     - ``eel_du`` D1, ``eel_flow``, ``eel_du`` D0, ``eel_flow``, ``eel_du`` D1
+     - ``eel_du`` D1, ``eel_flow``, ``eel_du`` D1, ``eel_flow``, ``eel_du`` D1
    * - ``request_operand``
-     - 1231.7
+     - 1226.6
      - 5
      - 350
      - ``eel_regfile``, ``eel_xu`` X1, ``eel_flow``, ``eel_du`` D0,
        ``eel_flow``, ``eel_du`` D1
    * - ``request_address``
-     - 1290.9
+     - 1274.7
      - 5
      - 350
-     - ``eel_regfile``, ``eel_du`` D1, ``eel_flow``, ``eel_du`` D0,
+     - ``eel_regfile``, ``eel_du`` D1, ``eel_flow``, ``eel_du`` D1,
        ``eel_flow``, ``eel_du`` D1
 
-The budget table was regenerated from this run, and each budgeted unit was
-timed alone with its budgets on the same netlist (``syn/synth.sh build/synth
---check-budgets``). Every unit meets setup. The check fails on hold at core
-inputs that reach a flop through one or two gates: 32 endpoints of
-``eel_ctl`` from ``irq_i`` and the AXI inputs, by up to 32.5 ps, and two of
-``eel_fetch`` from ``imem_rsp_i``, by 0.4 ps. The 0 ps minimum input delay
-and the 20 ps hold uncertainty fail them in the full core as well, before
-layout adds hold buffers.
+The budget table was generated from the run of the sources before the two
+interrupt entry changes of ``eel_flow`` and ``eel_sched``. On the current run
+``syn/budget.py --check`` finds no problem and no path short of its
+allowances, so the table was kept, and the layouts below use it. Each
+budgeted unit was timed alone with its budgets on the current netlist
+(``syn/synth.sh build/synth --check-budgets``). Every unit meets setup. The
+check fails on hold at core inputs that reach a flop through one or two
+gates, 32 endpoints of ``eel_ctl`` from ``irq_i`` and the AXI inputs by up to
+32.5 ps and two of ``eel_fetch`` from ``imem_rsp_i`` by 0.5 ps, and on one
+flop-to-port path of ``eel_sched`` (``pipe_o[12]``, the thread number of a
+stage, driven through one inverter) by 12.7 ps. The 0 ps minimum input delay
+and the 20 ps hold uncertainty fail the first two in the full core as well,
+and layout adds the hold buffers.
 
 .. list-table::
    :header-rows: 1
@@ -575,22 +583,22 @@ layout adds hold buffers.
      - Failing
      - Worst setup path
    * - ``eel_fetch``
-     - 77.4
-     - -0.4
+     - 77.9
+     - -0.5
      - 2 (hold)
      - ``hd_q`` to ``imem_req_o`` (core output)
    * - ``eel_sched``
-     - 195.6
-     - 6.2
-     - 0
-     - ``sched_cfg_i`` to ``perf_issue_tid_o``
+     - 162.5
+     - -12.7
+     - 1 (hold)
+     - ``sched_cfg_i`` to ``grant_o``
    * - ``eel_regfile``
-     - 235.6
+     - 250.0
      - 19.3
      - 0
-     - ``flow_res_i`` to ``opnd_o``
+     - ``ld_w_i`` to ``opnd_o``
    * - ``eel_xu``
-     - 290.5
+     - 291.0
      - 20.1
      - 0
      - ``opnd_i`` to ``cmp_e1_o``
@@ -600,19 +608,30 @@ layout adds hold buffers.
      - 0
      - ``req_ok_e1_i`` to ``access_e2_q``
    * - ``eel_flow``
-     - 211.2
-     - 25.3
+     - 170.8
+     - 0.3
      - 0
-     - ``cmp_e1_i`` to ``en_e1_o``
+     - ``vec_issue_i`` to ``fast_q``
    * - ``eel_ctl``
-     - 296.5
+     - 314.2
      - -32.5
      - 32 (hold)
      - ``dbg_rsp_i`` to ``aw_addr_q``
+   * - ``eel_fetch_issue``
+     - 170.7
+     - 29.3
+     - 0
+     - ``grant_i`` to the R packet register
+   * - ``eel_bypass``
+     - 116.5
+     - 60.1
+     - 0
+     - ``w_i`` to ``value_o``
 
 ``make synth-unit UNIT=eel_sched`` synthesizes the scheduler alone (383
-endpoints) and times it with the same budgets. It meets them with 200.8 ps of
-setup slack, the worst path running from a stage flop to ``pipe_o``.
+endpoints) and times it with the same budgets. On the sources before the
+interrupt entry changes it met them with 200.8 ps of setup slack, the worst
+path running from a stage flop to ``pipe_o``.
 Before the move the same run missed by 39.8 ps on 34 outputs, from
 ``head_pkt_i`` to ``vec_issue_o``. ``make synth-unit`` of the other units has
 not been run with the current budgets.
