@@ -152,7 +152,7 @@ against the ISS modelling two threads.
 | MAC utilization, four threads running a 16-bit FIR (32 taps, 256 outputs each) with TCM hits | at least 90% of 8 MACs per cycle | 93.7%, with no bank-conflict retry | `make measure` (`k_fir`, interleaved) |
 | Dynamic-mode speedup, one thread running dependent ALU32 packets | at least 1.8 | 2.00 | `make measure` (`m_dyn_chain`) |
 | Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
-| Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); 12 cycles by the worst case worked out in `doc/microarchitecture.rst` (Interrupts) for both modes, checked by `IrqLatency` in every run | `make measure` (`i_irq_latency`) |
+| Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); 12 cycles by the worst case worked out in `doc/microarchitecture.rst` (Interrupts) for both modes, checked by `IrqLatency` in every run; two cases with a line that drops reach 13 cycles (known issues) | `make measure` (`i_irq_latency`) |
 | Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +77.4 ps with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load, no failing endpoint, no input-to-output path | `make synth` |
 | Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | not met: no unit has been laid out with the current sources and budgets; the earlier layouts are in the known issues | `make pnr` |
 | Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` and `k_sad` pass in both modes, three of the four runs with data and fetch retries, every control output known after reset | `make gatesim` |
@@ -185,7 +185,7 @@ against the ISS modelling two threads.
 | Line and branch coverage over the unit and top-level tests, with exclusions | lines 100.0% (758), branches 100.0% (848), all 38 test-plan and 12 design cover points hit | `make coverage` (`doc/coverage.rst`) |
 | Mutation table of 30 deliberate test bugs | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` (`doc/mutants.rst`) |
 | Murphi models of the memory protocol and the replay pipeline with the registered W decision, the reserved thread's interrupt entry and the entry hold | 28 of 28 runs give their expected result | `make model` (`doc/models.rst`) |
-| Random soak over new seeds in sixteen program shapes, both modes, with injection, control traffic and resets | 2560 programs, 22240 runs, 22239 passed, 1 failed on the interrupt latency of the reserved thread (13 cycles, `soak_6001722`, reduced to `i_irq_register_jump`, which passes since the fix of the entry micro-op; that campaign ran before the S and R stages moved); on the current sources 160 programs, 1390 runs, all passed | `make soak SOAK_FIRST=6000000 SOAK_SEEDS=160` in 16 steps and `make soak SOAK_FIRST=6100000 SOAK_SEEDS=160` (`dv/tb/README.rst`) |
+| Random soak over new seeds in eighteen program shapes (two of them interrupts of the reserved thread under redirect traffic), both modes, with injection, control traffic and resets | 1600 programs, 13867 runs, 13866 passed, 1 failed (`soak_7000235`, reduced to `i_irq_dropped_line_park`), and 133 programs of the two interrupt shapes alone, 1130 runs, 1 failed (`soak_7002376`, reduced to `i_irq_wait_line_drop`), both 13-cycle latencies listed in the known issues; run on the sources with the `eel_flow` part of the entry micro-op change and before its `eel_sched` part. The earlier campaigns (2560 and 160 programs in sixteen shapes) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=7000000 SOAK_SEEDS=200` in 8 steps (`dv/tb/README.rst`) |
 
 ## Known issues
 
@@ -205,6 +205,17 @@ unit, which the layout item below does not meet.
   per-path budgets of the sources before the move (routed, no DRC violation,
   WC +207.5 ps setup and +57.3 ps hold, BC +276.0 ps and +35.0 ps), which its
   unchanged ports make a useful check of the budgets but not a sign-off.
+- The reserved thread's interrupt latency reaches 13 cycles, one past the
+  bound, in two cases found by the soak, in both modes
+  (`dv/tests/known_issues.txt`). In `i_irq_dropped_line_park` the line drops
+  after 4 cycles before any entry, a store of the thread parks in the cycle a
+  second line of the thread rises, and that line's entry is taken at the
+  parked store 7 cycles after its own rise but 13 after the first line's.
+  The interface does not say whether the bound holds for a line that drops
+  before it is taken. In `i_irq_wait_line_drop` the thread issues a `wait` in
+  the cycle after its line rises, the line drops after 10 cycles, and the
+  entry of that line is taken with the handler 13 cycles after the rise.
+  Neither case corrupts data or hangs.
 - Two units are over their cell budgets (`make synth`, `doc/synthesis.rst`).
   `eel_fetch` has 84.8k cells against 30k: its four thread front ends take
   about 12k each (six 128-bit lines, the loop start lines and 32-bit loop
