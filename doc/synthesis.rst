@@ -1214,11 +1214,12 @@ the TCM and the L2.
      - At least one data retry and one wake when the data retry rate is not
        zero, and one fetch retry when the fetch retry rate is not zero
 
-The list was run on the netlist of the closing synthesis (275516 cells,
+The list was run on the netlist of the closing synthesis (275577 cells,
 trace off), each run as its own ``dv/gate/run.py --case`` with the case, mode,
 seed and rates of the list, so that the four ran side by side, and every run
-passed with the figures below. ``make gatesim`` on the netlist before the fix
-of the entry micro-op (275526 cells), and the same list on the netlists before
+passed with the figures below. The same list on the netlist before the two
+interrupt entry changes (275516 cells), ``make gatesim`` on the netlist before
+the earlier fix of the entry micro-op (275526 cells), and the same list on the netlists before
 the S select and the R packet register moved (279498 and 279297 cells), gave
 the same figures. ``k_fir`` (four threads,
 each with ``vfir`` in X0 and X1 beside doubleword loads and stores) was run
