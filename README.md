@@ -153,31 +153,31 @@ against the ISS modelling two threads.
 | Dynamic-mode speedup, one thread running dependent ALU32 packets | at least 1.8 | 2.00 | `make measure` (`m_dyn_chain`) |
 | Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
 | Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); 12 cycles by the worst case worked out in `doc/microarchitecture.rst` (Interrupts) for both modes, checked by `IrqLatency` in every run; two cases with a line that drops reach 13 cycles (known issues) | `make measure` (`i_irq_latency`) |
-| Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +77.4 ps with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load, no failing endpoint, no input-to-output path | `make synth` |
+| Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +77.9 ps with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load, no failing endpoint, no input-to-output path | `make synth` |
 | Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | not met: no unit has been laid out with the current sources and budgets; the earlier layouts are in the known issues | `make pnr` |
 | Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` and `k_sad` pass in both modes, three of the four runs with data and fetch retries, every control output known after reset | `make gatesim` |
-| Cells at full size with the trace off | about 240k | 275.5k, per unit below | `make synth` |
+| Cells at full size with the trace off | about 240k | 275.6k, per unit below | `make synth` |
 
 | Unit | Cells (`make synth`) | Budget |
 |---|---|---|
-| `eel_fetch` | 84715 | 30000, over |
-| `eel_sched` | 3984 | 10000 |
-| `eel_regfile` | 95609 | 110000 |
-| `eel_xu` X0, X1 | 23416, 23238 | 28000 each |
-| `eel_du` D0, D1 | 8048, 8098 | 9000 each |
-| `eel_flow` | 21384 | 15000, over |
-| `eel_ctl` | 7022 | 8000 |
-| total | 275516 | about 240000, over |
+| `eel_fetch` | 84563 | 30000, over |
+| `eel_sched` | 4177 | 10000 |
+| `eel_regfile` | 95986 | 110000 |
+| `eel_xu` X0, X1 | 23251, 23003 | 28000 each |
+| `eel_du` D0, D1 | 8209, 8145 | 9000 each |
+| `eel_flow` | 20912 | 15000, over |
+| `eel_ctl` | 7329 | 8000 |
+| total | 275577 | about 240000, over |
 
 | Stage | Worst setup slack (`make synth`) | Where |
 |---|---|---|
-| S | 321.0 ps | grant of `eel_sched` into the queue shift of `eel_fetch` |
-| R | 577.2 ps | load data into the E1 operands of `eel_regfile` |
-| E1 | 754.7 ps | DU compare enable into `eel_flow` |
-| E2 | 1134.2 ps | `eel_xu` accumulate |
-| E3 | 1319.7 ps | data wake into `eel_sched` |
-| W | 735.8 ps | retry code into the commit enables of `eel_regfile` |
-| core outputs | 77.4 ps | fetch request address of `eel_fetch` |
+| S | 346.3 ps | decode stage register into the vector buffer ready flag of `eel_fetch` |
+| R | 577.9 ps | load data into the E1 operands of `eel_regfile` |
+| E1 | 722.4 ps | DU compare enable into the owed redirect of `eel_flow` |
+| E2 | 1165.8 ps | `eel_xu` accumulate |
+| E3 | 1318.6 ps | data wake into `eel_sched` |
+| W | 716.3 ps | response code into the replay entries of `eel_du` |
+| core outputs | 77.9 ps | fetch request address of `eel_fetch` |
 
 | Check | Result | Measured by |
 |---|---|---|
@@ -217,13 +217,13 @@ unit, which the layout item below does not meet.
   entry of that line is taken with the handler 13 cycles after the rise.
   Neither case corrupts data or hangs.
 - Two units are over their cell budgets (`make synth`, `doc/synthesis.rst`).
-  `eel_fetch` has 84.8k cells against 30k: its four thread front ends take
+  `eel_fetch` has 84.6k cells against 30k: its four thread front ends take
   about 12k each (six 128-bit lines, the loop start lines and 32-bit loop
   arithmetic per thread), its nine queued pre-decoded packets about 27k, and
   it now also holds the S select and the R packet register. Reaching the
-  budget needs line storage shared by the threads. `eel_flow` has 21.4k
+  budget needs line storage shared by the threads. `eel_flow` has 20.9k
   against 15k, mostly about 3000 flops of which the running and committed
-  loop registers take 1024. The full core has 275.5k cells against about
+  loop registers take 1024. The full core has 275.6k cells against about
   240k.
 - The fetch and decode fairness bound is stated in grants and checked by
   assertions in `eel_fetch` in every simulation. The top-level measurement
