@@ -120,11 +120,12 @@ endpoint is missing, and it reports the slack of each without failing on it.
    * - 12
      - A layout of the whole core is too large for the flow on these machines.
      - medium
-     - make pnr runs unit by unit from one config and SDC, with eel_regfile at
-       reduced size.
-     - ``make synth`` (cells per unit) and ``make pnr``. ``eel_fetch`` and
-       ``eel_regfile`` have been taken to global routing only, and the layout
-       results are given in ``doc/synthesis.rst`` (Layout).
+     - ``make pnr`` runs unit by unit from one config and SDC. ``eel_regfile``
+       is laid out at two threads and 16 registers beside its largest bypass
+       port alone, and ``eel_fetch`` at one thread beside its S select and R
+       register alone at four threads.
+     - ``make synth`` (cells per unit) and ``make pnr``, whose results are
+       given in ``doc/synthesis.rst`` (Layout). @@ROW12@@
    * - 13
      - Dynamic mode: a load writes R1 (usable at distance 4), a younger
        packet writes R1 only under a false predicate (distance 2). A
@@ -269,7 +270,8 @@ budget faults found.
        ``request_operand`` and ``request_address`` 1231.7 ps and 1290.9 ps
        against 350 ps over five crossings, so no RTL change was needed.
        ``make pnr`` of ``eel_flow``, ``eel_xu`` and ``eel_du`` with these
-       budgets is not yet run.
+       budgets meets setup and hold at both corners (WC setup +46.1 ps,
+       +122.4 ps and +162.8 ps).
    * - 23
      - The ``eel_flow`` enable path took about 280 ps in layout against a
        241 ps budget, about 55 ps of it in its two port buffers. A grant path
@@ -280,8 +282,10 @@ budget faults found.
        the budgets give each crossing 35 ps on either side.
      - ``make synth``: the grant keeps 672.5 ps against 140 ps and the
        ``eel_flow`` enable 1087.2 ps against 140 ps, and ``syn/budget.py``
-       lists no path short of its allowances. ``make pnr`` of ``eel_fetch``,
-       ``eel_sched`` and ``eel_flow`` with these budgets is not yet run.
+       lists no path short of its allowances. ``make pnr`` of
+       ``eel_fetch_issue``, ``eel_sched`` and ``eel_flow`` with these budgets
+       meets setup and hold at both corners (WC setup +69.9 ps, +91.9 ps and
+       +46.1 ps).
    * - 24
      - With a clock uncertainty u in the SDC, the grant path is timed in
        three unit runs, each subtracting u, while ``make synth`` subtracts it
@@ -294,8 +298,10 @@ budget faults found.
        from those of the core timing.
      - ``syn/budget.py`` (0 problems) and ``syn/synth.sh --check-budgets``
        on the netlist of ``make synth``, and ``make synth-unit`` of
-       ``eel_sched`` (200.8 ps of setup slack). ``make pnr`` of every unit
-       with these budgets is not yet run.
+       ``eel_sched`` (200.8 ps of setup slack). ``make pnr`` with these
+       budgets meets setup and hold at both corners in ``eel_du``,
+       ``eel_ctl``, ``eel_xu``, ``eel_flow``, ``eel_sched`` and
+       ``eel_fetch_issue`` @@ROW24@@
    * - 25
      - ``eel_fetch`` laid out at two threads has a four-input grant select
        with two queues per grant bit, while the full core has eight grant
@@ -305,7 +311,8 @@ budget faults found.
      - The S select, the micro-op builders and the R register are one module
        (``eel_fetch_issue``) that can be laid out alone at four threads
        beside a smaller ``eel_fetch``.
-     - ``make pnr`` of ``eel_fetch`` at its documented size, not yet run
+     - ``make pnr`` of ``eel_fetch_issue`` alone at four threads meets setup
+       and hold at both corners (WC +69.9 ps of setup). @@ROW25@@
    * - 26
      - A per-path limit from a summary input of ``eel_sched`` to a grant
        output adds the ports' input and output delays, which those ports keep
@@ -318,4 +325,5 @@ budget faults found.
      - ``syn/budget.py``, which finds each of the 3762 pass-through pairs of
        ``eel_sched`` constrained exactly once, and ``make synth-unit`` of
        ``eel_sched``.
-       ``make pnr`` of ``eel_sched`` with these budgets is not yet run.
+       ``make pnr`` of ``eel_sched`` with these budgets meets setup and hold
+       at both corners (WC +91.9 ps of setup).

@@ -712,13 +712,13 @@ routing, and ``synth`` or ``floorplan`` to check the set-up of a unit.
      - 23371
    * - ``eel_du``
      - ``PORT`` = 0
-     - 8058
+     - 7945
    * - ``eel_fetch``
      - ``NUM_THREADS`` = 1
-     - 35158 (84715 in the full core at four threads)
+     - 35158 (84563 in the full core at four threads)
    * - ``eel_sched``, ``eel_flow``, ``eel_ctl``
      - ``NUM_THREADS`` = 4
-     - 8736, 21326, 7018
+     - 3863, 20998, 6851
    * - ``eel_fetch_issue``
      - None, always four threads
      - 3185
@@ -738,9 +738,10 @@ register that it holds are laid out alone at four threads in
 core does not support.
 
 The floorplan is sized for 50% utilization and placement aims at a density of
-0.60. ``eel_sched`` has 2809 ports, more than the edge of that die holds at
-the default spacing of two tracks, so its floorplan is sized for 20%
-utilization. ``eel_flow``, ``eel_fetch`` and ``eel_regfile`` place their pins
+0.60. ``eel_sched`` is sized for 20% utilization. That was set when it had
+2809 ports, more than the edge of a die for 50% utilization holds at the
+default spacing of two tracks, and is kept for its 1060 ports on 460 um2 of
+cells. ``eel_flow``, ``eel_fetch`` and ``eel_regfile`` place their pins
 one track apart instead. ``eel_fetch_issue`` has 2946 ports on 511 um2 of
 cells. The edge of a die for 50% utilization has about 2840 tracks on M4 and
 M5, too few even one track apart, so its pins are placed one track apart on a
@@ -888,23 +889,13 @@ platform's libraries and is left as it is.
 Results
 ~~~~~~~
 
-The table gives the last run of every unit. ``eel_du``, ``eel_ctl`` and
-``eel_xu`` are routed with no DRC violation and meet setup and hold at both
-corners. ``eel_flow`` is routed with no DRC violation and misses setup at WC
-by 39.7 ps on seven endpoints. ``eel_sched`` misses on setup at both corners
-and on hold at BC. ``eel_regfile`` and ``eel_fetch`` have
-been taken to global routing only. There ``eel_regfile`` meets setup and hold
-at both corners, and ``eel_fetch`` meets setup and misses hold at both
-corners. Every run in the table predates the clock uncertainty and the
-per-path budgets. Every unit except ``eel_sched`` ran with per-bit port
-delays, each port bit split on the worst path through its net with at least
-300 ps on either side and no pass-through limit, and with its port delays
-referred to the clock at one of its flops. The run of ``eel_flow`` used the sources before its SCHED read took
-the write on its way to ``eel_ctl`` (a four-bit select in the E1 control
-register read), which no other unit contains. ``eel_ctl`` was laid out again
-after PERF_CLEAR was made to clear its cycle counter. Its run before that
-change, with the same constraints, met timing as well (+133.5 ps of setup and
-+45.0 ps of hold at WC).
+Every unit was laid out on the current sources with the budget table of
+``syn/budgets.tcl``, each unit on its own with ``EEL_LAYOUT=1`` and the flow
+command of ``make pnr``, and checked with ``syn/pnr_report.py``. The table
+gives the final report with extracted parasitics at each corner. A unit
+passes when every net is routed, the detailed router leaves no DRC violation,
+no slew, capacitance or fanout limit is violated and setup and hold slack are
+not negative at WC and BC.
 
 .. list-table::
    :header-rows: 1
@@ -914,196 +905,121 @@ change, with the same constraints, met timing as well (+133.5 ps of setup and
      - Cells
      - Area (um2)
      - Setup slack (ps)
-     - Failing
      - Hold slack (ps)
-     - Failing
-   * - ``eel_du`` (``make pnr PNR_UNITS=eel_du``)
+     - Result
+   * - ``eel_du``
      - WC
-     - 9345
-     - 1070.3
-     - +57.1
-     - 0
-     - +37.6
-     - 0
+     - 9174
+     - 1059.5
+     - +162.8
+     - +29.5
+     - Pass
    * - ``eel_du``
      - BC
-     - 9345
-     - 1070.3
-     - +199.4
-     - 0
-     - +10.7
-     - 0
-   * - ``eel_ctl`` (``make pnr PNR_UNITS=eel_ctl``)
+     - 9174
+     - 1059.5
+     - +276.1
+     - +10.2
+     - Pass
+   * - ``eel_ctl``
      - WC
-     - 8295
-     - 957.7
-     - +110.9
-     - 0
-     - +41.8
-     - 0
+     - 8217
+     - 951.8
+     - +245.7
+     - +31.8
+     - Pass
    * - ``eel_ctl``
      - BC
-     - 8295
-     - 957.7
-     - +214.5
-     - 0
-     - +15.8
-     - 0
-   * - ``eel_xu`` (``make pnr PNR_UNITS=eel_xu``)
+     - 8217
+     - 951.8
+     - +367.3
+     - +15.7
+     - Pass
+   * - ``eel_xu``
      - WC
-     - 24555
-     - 2760.8
-     - +37.6
-     - 0
-     - +27.8
-     - 0
+     - 24376
+     - 2747.3
+     - +122.4
+     - +22.8
+     - Pass
    * - ``eel_xu``
      - BC
-     - 24555
-     - 2760.8
-     - +259.6
-     - 0
-     - +14.1
-     - 0
-   * - ``eel_flow`` (``make pnr PNR_UNITS=eel_flow``)
+     - 24376
+     - 2747.3
+     - +503.2
+     - +16.6
+     - Pass
+   * - ``eel_flow``
      - WC
-     - 26498
-     - 2999.5
-     - -39.7
-     - 7
-     - +36.4
-     - 0
+     - 25959
+     - 2976.3
+     - +46.1
+     - +51.0
+     - Pass
    * - ``eel_flow``
      - BC
-     - 26498
-     - 2999.5
-     - +72.7
-     - 0
-     - +10.4
-     - 0
-   * - ``eel_sched`` (``make pnr PNR_UNITS=eel_sched``, earliest port timing)
+     - 25959
+     - 2976.3
+     - +325.9
+     - +2.1
+     - Pass
+   * - ``eel_sched``
      - WC
-     - 21103
-     - 1927.3
-     - -138.2
-     - 261
-     - +39.0
-     - 0
+     - 4677
+     - 472.9
+     - +91.9
+     - +44.9
+     - Pass
    * - ``eel_sched``
      - BC
-     - 21103
-     - 1927.3
-     - -67.6
-     - 5
-     - -4.7
-     - 1
-   * - ``eel_regfile`` (``make pnr PNR_UNITS=eel_regfile PNR_STAGE=grt``,
-       global routes only)
+     - 4677
+     - 472.9
+     - +330.1
+     - +9.7
+     - Pass
+   * - ``eel_fetch_issue``
      - WC
-     - 71572
-     - 7617.4
-     - +97.9
-     - 0
-     - +45.8
-     - 0
-   * - ``eel_regfile``
+     - 7074
+     - 775.9
+     - +69.9
+     - +38.9
+     - Pass
+   * - ``eel_fetch_issue``
      - BC
-     - 71572
-     - 7617.4
-     - +282.7
-     - 0
-     - +20.5
-     - 0
-   * - ``eel_fetch`` (``make pnr PNR_UNITS=eel_fetch PNR_STAGE=grt``, global
-       routes only)
-     - WC
-     - 94927
-     - 11142.6
-     - +5.7
-     - 0
-     - -11.1
-     - 7
-   * - ``eel_fetch``
-     - BC
-     - 94927
-     - 11142.6
-     - +16.0
-     - 0
-     - -20.2
-     - 73
+     - 7074
+     - 775.9
+     - +229.3
+     - +20.1
+     - Pass
+@@BYPASS@@
+@@FETCH@@
 
-``eel_du`` was laid out once more with the per-path budgets, the clock
-uncertainty and ``syn/post_cts.tcl`` (``make pnr PNR_UNITS=eel_du``), before
-the timing repair of the clock tree stage was turned off, so that stage still
-inserted 407 hold buffers while the hold uncertainty held the 20 ps skew
-estimate. After global routing no
-endpoint needed setup or hold repair. The routed unit has 9565 cells
-(1087.6 um2) and no DRC violation, with +207.5 ps of setup and +57.3 ps of
-hold slack at WC and +276.0 ps and +35.0 ps at BC. It is not in the table
-above, which holds the runs with the earlier port timing.
+Each of these is the first layout of the unit on the current sources and
+budgets. No unit failed a check, and no run was stopped. The layouts ran one
+long unit at a time with six threads, ``eel_sched`` and ``eel_bypass`` beside
+them with two, on a shared machine. Wall times from synthesis to the final
+report were 12 to 18 minutes for ``eel_ctl``, ``eel_du`` and
+``eel_fetch_issue``, 37 minutes for ``eel_xu``, 60 minutes for ``eel_flow``
+and 32 minutes for ``eel_sched`` on two threads, with at most 8.1 GB of
+memory. The cells after layout include the tie, buffer and hold cells that
+the flow adds. ``eel_fetch_issue`` holds the S select that missed by 205.6 ps
+at WC when it was part of ``eel_sched``, and now meets setup with 69.9 ps.
+``eel_flow`` holds the E1 slot enables that missed by 39.7 ps in its earlier
+layout, and now meets setup with 46.1 ps.
 
-The setup misses of ``eel_flow`` are paths through the unit in E1. The worst
-runs from ``cmp_e1_i[22]``, the compare result of D0, through the condition
-logic to ``en_e1_o[1]``, the slot enables that go back to the DUs, and the
-four enables miss by 27.6 ps to 39.7 ps. The budgets of that run left the
-path 241 ps. It takes about 280 ps after layout, of which the input and
-output port buffers take about 55 ps that the netlist of ``make synth`` does
-not have. Its pass-through limit under the current budgets leaves it 436 ps,
-and ``eel_flow`` has not been laid out again with it.
-The seventh endpoint, from ``vec_issue_i[34]`` into ``u_commit/fast_q[2]``,
-misses by 6.0 ps. The first attempt of ``eel_flow`` had timed its ports
-against the ideal clock and clamped each side of a boundary to 300 ps on its
-own. It missed by 106.7 ps at WC on 349 endpoints, most of them
-outputs driven from flops, and by 16.7 ps at BC on the path from
-``misalign_e1_i[1]`` to ``req_ok_e1_o``.
+@@REGFILE@@
 
-``eel_sched`` has used both of its attempts with the earliest port timing: the
-ideal clock at the ports and the clamp of each side to 300 ps. Its second attempt
-misses by 138.2 ps of setup at WC (261 endpoints) and 67.6 ps at BC (5), and
-by 4.7 ps of hold at BC on one path from ``run_ctl_i`` to ``fetch_en_o``.
-157 endpoints are outputs driven straight from flops (``r_pkt_o``,
-``state_o``, ``pipe_o``), 60 are the S-stage select from ``head_pkt_i`` into
-the ``r_pkt_o`` flops, and 44 run through the unit. The routed database of
-that attempt, timed again with the per-bit port delays and no new layout
-(one OpenSTA run through the flow's ``run`` target, outside the make targets),
-misses by 205.6 ps of setup at WC on 507 endpoints, by 1.6 ps at BC, and by
-29.7 ps of hold at BC on five flop-to-port paths of ``pipe_o``. The worst
-paths all start at ``head_pkt_i[1443]`` and end at the ``r_pkt_o`` flops or at
-``vec_issue_o``: the S-stage select, which the layout of the earlier attempt
-was not repaired for. The die of ``eel_sched`` is sized for 20% utilization to
-hold its 2809 ports two tracks apart, and the flow buffered the longer wires,
-so the unit has 21103 cells after layout against 8736 after synthesis. The
-first run of ``eel_sched`` stopped at pin placement, because the ports did not
-fit the edge of a die sized for 50% utilization, and is not counted as an
-attempt. The first counted attempt placed the pins one track apart and
-stopped in global routing with congestion at the die edge.
-
-``eel_fetch`` was taken to global routing on one core (``make pnr
-PNR_UNITS=eel_fetch PNR_STAGE=grt``). Detailed routing of its 94927 cells was
-not started, because at the rate seen for ``eel_regfile`` (below) it would
-not have finished in the time available. After the repair that the flow
-makes on the global routes, its setup slack is +5.7 ps at WC and it
-misses hold on paths through the unit from ``r_pkt_i`` to ``r_pkt_o``, the
-R-stage opcode decode, by up to 11.1 ps at WC (7 endpoints) and 20.2 ps at BC
-(73).
-
-``eel_regfile`` (two threads, 16 registers) was taken to global routing in
-the same way and meets setup and hold at both corners there. Its detailed
-routing was started on four threads after the other units had finished and
-was stopped after ten minutes, in the first of the router's passes at 10% of
-the die, using 9.5 GB, because it could not finish within the time left.
-Neither unit has a routed result, so neither has passed ``make pnr``.
-
-Earlier runs, before the per-bit budgets, the floor and the repair margin,
-are not in the table. ``eel_du`` and ``eel_ctl`` were laid out twice before
-the per-bit port timing. Their first runs missed on slack (``eel_du`` by 5.1
-ps of setup at WC and 4.7 ps of hold at BC on the path from ``preds_i`` to
-``cmp_e1_o``, ``eel_ctl`` by 122.1 ps of setup at WC on flop-to-port paths
-whose budget left the unit 97 ps), and their second runs and the first run of
-``eel_xu`` met timing with the ideal clock at the ports. Before the
-restructure, ``eel_du`` was laid out twice from the old sources, and both
-runs failed on the budget of ``stat_w_o``, which carried the old core's
-input-to-output miss.
+Earlier layouts, made before the S select and the R packet register moved into
+``eel_fetch``, before the clock uncertainty and before the per-path budgets,
+are not in the table. In those, ``eel_du``, ``eel_ctl`` and ``eel_xu`` met
+timing at both corners, ``eel_flow`` missed setup at WC by 39.7 ps on the E1
+slot enables, ``eel_sched`` missed by 205.6 ps at WC in the S select (both of
+its attempts used), and ``eel_regfile`` and ``eel_fetch`` reached global
+routing only. ``eel_du`` was also laid out once with the per-path budgets of
+the sources before the move (routed, no DRC violation, WC +207.5 ps of setup
+and +57.3 ps of hold, BC +276.0 ps and +35.0 ps). A first ``eel_flow`` run
+with the per-path budgets stopped at the clock tree because the pass-through
+limits lacked the clock latency, since fixed in ``syn/post_cts.tcl``.
 
 Gate-level check
 ----------------

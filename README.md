@@ -78,7 +78,7 @@ make lint test elab formal coverage mutants
 | `make mutants` | The mutation table of deliberate test bugs (`doc/mutants.rst`) |
 | `make synth` | Synthesis of the full-size core on ASAP7 with the trace off and timing at the slow corner (`doc/synthesis.rst`), outside CI |
 | `make synth-unit UNIT=... PARAMS=...` | The same for one unit alone, outside CI |
-| `make pnr` | Layout with the OpenROAD flow unit by unit from one `syn/config.mk` and one SDC, `eel_regfile` at 2 threads and 16 registers and every other unit at full size, both corners (`doc/synthesis.rst`), outside CI |
+| `make pnr` | Layout with the OpenROAD flow unit by unit from one `syn/config.mk` and one SDC, `eel_regfile` at 2 threads and 16 registers beside its largest bypass port (`eel_bypass`) alone, `eel_fetch` at one thread beside its S select and R register (`eel_fetch_issue`) alone at four threads, every other unit at full size, both corners (`doc/synthesis.rst`), outside CI |
 | `make gatesim` | The netlist of `make synth` in Icarus Verilog with the ASAP7 cell models, started from X, running `four_threads` and `k_sad` in both modes, with data and fetch retries in three of the four runs, checked against the ISS through memory and debug-window reads and against the NumPy model, outside CI |
 
 The Murphi models need `rumur`, which Debian serves under that name.
@@ -154,7 +154,7 @@ against the ISS modelling two threads.
 | Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
 | Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); 12 cycles by the worst case worked out in `doc/microarchitecture.rst` (Interrupts) for both modes, checked by `IrqLatency` in every run; two cases with a line that drops reach 13 cycles (known issues) | `make measure` (`i_irq_latency`) |
 | Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +77.9 ps with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load, no failing endpoint, no input-to-output path | `make synth` |
-| Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | not met: no unit has been laid out with the current sources and budgets; the earlier layouts are in the known issues | `make pnr` |
+| Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | not met: `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched` and `eel_fetch_issue` pass at both corners on the current sources (worst setup +46.1 ps at WC and worst hold +2.1 ps at BC, both in `eel_flow`)@@README_ROW@@ | `make pnr` |
 | Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` and `k_sad` pass in both modes, three of the four runs with data and fetch retries, every control output known after reset | `make gatesim` |
 | Cells at full size with the trace off | about 240k | 275.6k, per unit below | `make synth` |
 
@@ -192,30 +192,25 @@ against the ISS modelling two threads.
 The core has not been released. A release also passes `make pnr` for every
 unit, which the layout item below does not meet.
 
-- Layout sign-off is not met (`make pnr`, `doc/synthesis.rst`). No unit has
-  been laid out with the current sources and budgets. Earlier layouts, made
-  before the S select and the R packet register moved from `eel_sched` into
-  `eel_fetch` and before the clock uncertainty, met setup and hold at both
-  corners in `eel_du`, `eel_ctl` and `eel_xu`. `eel_flow` missed setup at WC
-  by 39.7 ps on the E1 slot enables, whose port budgets then came from
-  different worst paths. `eel_sched` missed by 205.6 ps at WC in the S-stage
-  select that has now moved. `eel_regfile` (two threads, 16 registers) and
-  `eel_fetch` reached global routing only, because their detailed routing
-  did not fit in the time available. `eel_du` has also been laid out with the
-  per-path budgets of the sources before the move (routed, no DRC violation,
-  WC +207.5 ps setup and +57.3 ps hold, BC +276.0 ps and +35.0 ps), which its
-  unchanged ports make a useful check of the budgets but not a sign-off.
-- The reserved thread's interrupt latency reaches 13 cycles, one past the
-  bound, in two cases found by the soak, in both modes
-  (`dv/tests/known_issues.txt`). In `i_irq_dropped_line_park` the line drops
-  after 4 cycles before any entry, a store of the thread parks in the cycle a
-  second line of the thread rises, and that line's entry is taken at the
-  parked store 7 cycles after its own rise but 13 after the first line's.
-  The interface does not say whether the bound holds for a line that drops
-  before it is taken. In `i_irq_wait_line_drop` the thread issues a `wait` in
-  the cycle after its line rises, the line drops after 10 cycles, and the
-  entry of that line is taken with the handler 13 cycles after the rise.
-  Neither case corrupts data or hangs.
+- Layout sign-off is not met (`make pnr`, `doc/synthesis.rst`). On the
+  current sources and budgets `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`,
+  `eel_sched` and `eel_fetch_issue` are routed with no DRC violation and meet
+  setup and hold at both corners, each in its first layout.@@README_KI@@
+- Two cases found by the soak stop on `IrqLatency` with 13 cycles, in both
+  modes (`dv/tests/known_issues.txt`). In `i_irq_dropped_line_park` the
+  reserved thread's line drops after 4 cycles, before any W could take it, a
+  store of the thread parks and removes the entry micro-op already sent, and
+  a second line of the thread is taken at the parked store 7 cycles after
+  its own rise. A level line that drops before its entry is owed none, so the
+  core meets the bound there. The miss is in the assertion, which counts on
+  from the first line's rise while the removed micro-op is in flight. In
+  `i_irq_wait_line_drop` the thread issues a `wait` in the cycle after its
+  line rises. The entry micro-op is held while the wait is in flight, the
+  thread becomes WAITING and is woken by the request, and the micro-op is
+  sent in the own turn of cycle 9, so the handler issues at 13. This is a
+  real miss of the 12-cycle bound, one cycle, and needs the micro-op to be
+  sent while a wait of the reserved thread is in E3 or W. Neither case
+  corrupts data or hangs.
 - Two units are over their cell budgets (`make synth`, `doc/synthesis.rst`).
   `eel_fetch` has 84.6k cells against 30k: its four thread front ends take
   about 12k each (six 128-bit lines, the loop start lines and 32-bit loop
