@@ -125,7 +125,8 @@ endpoint is missing, and it reports the slack of each without failing on it.
        port alone, and ``eel_fetch`` at one thread beside its S select and R
        register alone at four threads.
      - ``make synth`` (cells per unit) and ``make pnr``, whose results are
-       given in ``doc/synthesis.rst`` (Layout). @@ROW12@@
+       given in ``doc/synthesis.rst`` (Layout). ``eel_regfile`` and ``eel_fetch`` have not
+       passed it at these sizes.
    * - 13
      - Dynamic mode: a load writes R1 (usable at distance 4), a younger
        packet writes R1 only under a false predicate (distance 2). A
@@ -301,7 +302,8 @@ budget faults found.
        ``eel_sched`` (200.8 ps of setup slack). ``make pnr`` with these
        budgets meets setup and hold at both corners in ``eel_du``,
        ``eel_ctl``, ``eel_xu``, ``eel_flow``, ``eel_sched`` and
-       ``eel_fetch_issue`` @@ROW24@@
+       ``eel_fetch_issue``; ``eel_bypass``, ``eel_fetch`` and ``eel_regfile`` have not passed it
+       yet.
    * - 25
      - ``eel_fetch`` laid out at two threads has a four-input grant select
        with two queues per grant bit, while the full core has eight grant
@@ -312,7 +314,8 @@ budget faults found.
        (``eel_fetch_issue``) that can be laid out alone at four threads
        beside a smaller ``eel_fetch``.
      - ``make pnr`` of ``eel_fetch_issue`` alone at four threads meets setup
-       and hold at both corners (WC +69.9 ps of setup). @@ROW25@@
+       and hold at both corners (WC +69.9 ps of setup). The
+       one-thread ``eel_fetch`` beside it has not completed a layout.
    * - 26
      - A per-path limit from a summary input of ``eel_sched`` to a grant
        output adds the ports' input and output delays, which those ports keep

@@ -991,11 +991,9 @@ not negative at WC and BC.
      - +229.3
      - +20.1
      - Pass
-@@BYPASS@@
-@@FETCH@@
 
 Each of these is the first layout of the unit on the current sources and
-budgets. No unit failed a check, and no run was stopped. The layouts ran one
+budgets, and each passes every check of ``syn/pnr_report.py``. The layouts ran one
 long unit at a time with six threads, ``eel_sched`` and ``eel_bypass`` beside
 them with two, on a shared machine. Wall times from synthesis to the final
 report were 12 to 18 minutes for ``eel_ctl``, ``eel_du`` and
@@ -1007,7 +1005,18 @@ at WC when it was part of ``eel_sched``, and now meets setup with 69.9 ps.
 ``eel_flow`` holds the E1 slot enables that missed by 39.7 ps in its earlier
 layout, and now meets setup with 46.1 ps.
 
-@@REGFILE@@
+``eel_bypass`` was laid out in the same way (25 minutes on two threads). Its
+routed database has 5711 cells (490.7 um2), and the flow's final report gives
+no DRC violation, no slew, capacitance or fanout violation, no setup or hold
+violation and a worst setup slack of +30.4 ps at the worst corner. The
+per-corner timing of ``syn/pnr_report.py``, which lists every path of a unit
+with 6816 pass-through limits, was stopped after 15 minutes without a result,
+so the unit has not passed the check.
+
+``eel_fetch`` at one thread was started after ``eel_flow`` and had reached
+detailed routing, not a result, when this table was written. ``eel_regfile``
+at two threads and 16 registers has not been laid out on the current
+sources. Neither has passed ``make pnr``.
 
 Earlier layouts, made before the S select and the R packet register moved into
 ``eel_fetch``, before the clock uncertainty and before the per-path budgets,

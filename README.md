@@ -154,7 +154,7 @@ against the ISS modelling two threads.
 | Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
 | Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); 12 cycles by the worst case worked out in `doc/microarchitecture.rst` (Interrupts) for both modes, checked by `IrqLatency` in every run; two cases with a line that drops reach 13 cycles (known issues) | `make measure` (`i_irq_latency`) |
 | Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +77.9 ps with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load, no failing endpoint, no input-to-output path | `make synth` |
-| Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | not met: `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched` and `eel_fetch_issue` pass at both corners on the current sources (worst setup +46.1 ps at WC and worst hold +2.1 ps at BC, both in `eel_flow`)@@README_ROW@@ | `make pnr` |
+| Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | not met: `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched` and `eel_fetch_issue` pass at both corners on the current sources (worst setup +46.1 ps at WC and worst hold +2.1 ps at BC, both in `eel_flow`); `eel_bypass` is routed with no violation in the flow's report (+30.4 ps) but its per-corner check did not finish; `eel_fetch` at one thread has not finished a layout and `eel_regfile` has not been laid out | `make pnr` |
 | Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` and `k_sad` pass in both modes, three of the four runs with data and fetch retries, every control output known after reset | `make gatesim` |
 | Cells at full size with the trace off | about 240k | 275.6k, per unit below | `make synth` |
 
@@ -195,7 +195,14 @@ unit, which the layout item below does not meet.
 - Layout sign-off is not met (`make pnr`, `doc/synthesis.rst`). On the
   current sources and budgets `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`,
   `eel_sched` and `eel_fetch_issue` are routed with no DRC violation and meet
-  setup and hold at both corners, each in its first layout.@@README_KI@@
+  setup and hold at both corners, each in its first layout.
+  `eel_bypass`, the largest bypass port of `eel_regfile` laid out alone, is
+  routed with no DRC violation and the flow's final report gives +30.4 ps of
+  setup and no setup or hold violation, but the per-corner timing of
+  `syn/pnr_report.py` did not finish in 15 minutes, so it has not passed the
+  check. The layout of `eel_fetch` at one thread was started and had not
+  finished, and `eel_regfile` at two threads and 16 registers has not been
+  laid out on the current sources. No unit needed a second attempt.
 - Two cases found by the soak stop on `IrqLatency` with 13 cycles, in both
   modes (`dv/tests/known_issues.txt`). In `i_irq_dropped_line_park` the
   reserved thread's line drops after 4 cycles, before any W could take it, a
