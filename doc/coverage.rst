@@ -251,7 +251,7 @@ the points hit over the points counted, after exclusions.
      - 338 / 338
      - 100.0%
    * - flow
-     - 121 / 121
+     - 123 / 123
      - 100.0%
      - 158 / 158
      - 100.0%
@@ -261,9 +261,9 @@ the points hit over the points counted, after exclusions.
      - 58 / 58
      - 100.0%
    * - sched
-     - 90 / 90
+     - 94 / 94
      - 100.0%
-     - 108 / 108
+     - 110 / 110
      - 100.0%
    * - xu
      - 178 / 178
@@ -271,9 +271,9 @@ the points hit over the points counted, after exclusions.
      - 82 / 82
      - 100.0%
    * - total
-     - 758 / 758
+     - 764 / 764
      - 100.0%
-     - 848 / 848
+     - 850 / 850
      - 100.0%
 
 Both totals meet the target, and no point is missed. The package and

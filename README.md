@@ -110,14 +110,11 @@ not hold thirty builds on disk. The four proofs run in parallel.
 
 Each figure is the wall time of one target, run in the order of the test
 command from a fresh clone in one build folder with an empty HOME, pinned to
-two cores with `taskset -c 0,1`, on the suite before the grant cases, the new
-soak shapes and the move of the S and R stages, with about 630 top-level runs.
-The suite now has 694, and the table has not been measured again on two cores.
-The tools were already installed, so the install step of `.ci/run` is not
-included. The whole of `.ci/run` on the current sources, install check
-included, took 21 to 23 minutes in two runs on the eight cores of the
-development machine from a fresh clone with an empty HOME, the longer one
-beside a full synthesis, gate-level runs and a soak. The longest chain of `make
+two cores with `taskset -c 0,1`, on an earlier suite of about 630 top-level
+runs, with the tools already installed. The whole of `.ci/run` on the current
+sources (736 top-level runs, of which 12 are known issues), from a fresh clone
+with an empty HOME and pinned to two cores with `taskset`, took 49 minutes,
+beside layout runs on the other cores of the machine. The longest chain of `make
 test` and `make coverage` is the register file unit testbench, whose two
 configurations each build and then run 100,000 cycles one after the other.
 
@@ -182,7 +179,7 @@ against the ISS modelling two threads.
 | Check | Result | Measured by |
 |---|---|---|
 | Proofs of the reservation bound, the scoreboard and commit atomicity (two threads, eight registers), each failing on its planted fault | 4 of 4 pass | `make formal` (`doc/formal.rst`) |
-| Line and branch coverage over the unit and top-level tests, with exclusions | lines 100.0% (758), branches 100.0% (848), all 38 test-plan and 12 design cover points hit | `make coverage` (`doc/coverage.rst`) |
+| Line and branch coverage over the unit and top-level tests, with exclusions | lines 100.0% (764), branches 100.0% (850), all 38 test-plan and 12 design cover points hit | `make coverage` (`doc/coverage.rst`) |
 | Mutation table of 30 deliberate test bugs | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` (`doc/mutants.rst`) |
 | Murphi models of the memory protocol and the replay pipeline with the registered W decision, the reserved thread's interrupt entry and the entry hold | 28 of 28 runs give their expected result | `make model` (`doc/models.rst`) |
 | Random soak over new seeds in eighteen program shapes (two of them interrupts of the reserved thread under redirect traffic), both modes, with injection, control traffic and resets | 1600 programs, 13867 runs, 13866 passed, 1 failed (`soak_7000235`, reduced to `i_irq_dropped_line_park`), and 133 programs of the two interrupt shapes alone, 1130 runs, 1 failed (`soak_7002376`, reduced to `i_irq_wait_line_drop`), both 13-cycle latencies listed in the known issues; run on the sources with the `eel_flow` part of the entry micro-op change and before its `eel_sched` part. The earlier campaigns (2560 and 160 programs in sixteen shapes) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=7000000 SOAK_SEEDS=200` in 8 steps (`dv/tb/README.rst`) |
