@@ -149,7 +149,7 @@ against the ISS modelling two threads.
 | MAC utilization, four threads running a 16-bit FIR (32 taps, 256 outputs each) with TCM hits | at least 90% of 8 MACs per cycle | 93.7%, with no bank-conflict retry | `make measure` (`k_fir`, interleaved) |
 | Dynamic-mode speedup, one thread running dependent ALU32 packets | at least 1.8 | 2.00 | `make measure` (`m_dyn_chain`) |
 | Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
-| Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); 12 cycles by the worst case worked out in `doc/microarchitecture.rst` (Interrupts) for both modes, checked by `IrqLatency` in every run; two cases with a line that drops reach 13 cycles (known issues) | `make measure` (`i_irq_latency`) |
+| Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); 12 cycles by the worst case worked out in `doc/microarchitecture.rst` (Interrupts) for both modes, checked by `IrqLatency` in every run; not met by one cycle when the reserved thread issues a `wait` in the cycle after its line rises (`i_irq_wait_line_drop`, known issues) | `make measure` (`i_irq_latency`) |
 | Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +77.9 ps with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load, no failing endpoint, no input-to-output path | `make synth` |
 | Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | not met: `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched` and `eel_fetch_issue` pass at both corners on the current sources (worst setup +46.1 ps at WC and worst hold +2.1 ps at BC, both in `eel_flow`); `eel_bypass` is routed with no violation in the flow's report (+30.4 ps) but its per-corner check did not finish; `eel_fetch` at one thread has not finished a layout and `eel_regfile` has not been laid out | `make pnr` |
 | Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` and `k_sad` pass in both modes, three of the four runs with data and fetch retries, every control output known after reset | `make gatesim` |
