@@ -43,21 +43,25 @@ FINISH_SECTIONS = {
 }
 
 # Per-corner timing of the routed design with its extracted parasitics. The
-# flow's own reports give only the worst corner.
+# flow's own reports give only the worst corner. Only paths at or below zero
+# slack are listed per endpoint, because listing every endpoint of the bypass
+# port's pass-through paths takes longer than the layout.
 CORNER_LOOP = """\
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
-    set paths [find_timing_paths -scenes $corner -path_delay $delay -group_path_count 1000000 \\
+    set worst_paths [find_timing_paths -scenes $corner -path_delay $delay -group_path_count 1 \\
       -endpoint_path_count 1 -sort_by_slack]
-    set worst [expr {[llength $paths] ? [get_property [lindex $paths 0] slack] : "none"}]
+    set worst [expr {[llength $worst_paths] ? [get_property [lindex $worst_paths 0] slack] : "none"}]
+    set paths [find_timing_paths -scenes $corner -path_delay $delay -group_path_count 1000000 \\
+      -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
     set failing 0
     set total 0.0
     foreach path $paths {
       set slack [get_property $path slack]
       if {$slack < 0} {
         if {$failing < 5} {
-          puts [format "path %s %s %.1f %s %s" $corner $delay $slack \
-            [get_full_name [get_property $path startpoint]] \
+          puts [format "path %s %s %.1f %s %s" $corner $delay $slack \\
+            [get_full_name [get_property $path startpoint]] \\
             [get_full_name [get_property $path endpoint]]]
         }
         incr failing
