@@ -267,9 +267,11 @@ budget faults found.
        enable and request-permission paths are named in the report of
        ``make synth``. A path that cannot keep its allowances is shortened in
        RTL.
-     - ``make synth``: ``enable_operand`` keeps 1112.2 ps against 210 ps,
+     - ``make synth`` of the sources before the two interrupt entry
+       changes: ``enable_operand`` keeps 1112.2 ps against 210 ps,
        ``request_operand`` and ``request_address`` 1231.7 ps and 1290.9 ps
        against 350 ps over five crossings, so no RTL change was needed.
+       ``doc/synthesis.rst`` gives these paths on the current sources.
        ``make pnr`` of ``eel_flow``, ``eel_xu`` and ``eel_du`` with these
        budgets meets setup and hold at both corners (WC setup +46.1 ps,
        +122.4 ps and +162.8 ps).
@@ -281,12 +283,13 @@ budget faults found.
      - medium
      - Each crossing keeps 70 ps (two port buffers and a short wire), and
        the budgets give each crossing 35 ps on either side.
-     - ``make synth``: the grant keeps 672.5 ps against 140 ps and the
-       ``eel_flow`` enable 1087.2 ps against 140 ps, and ``syn/budget.py``
-       lists no path short of its allowances. ``make pnr`` of
-       ``eel_fetch_issue``, ``eel_sched`` and ``eel_flow`` with these budgets
-       meets setup and hold at both corners (WC setup +69.9 ps, +91.9 ps and
-       +46.1 ps).
+     - ``make synth`` of the sources before the two interrupt entry
+       changes: the grant keeps 672.5 ps against 140 ps and the ``eel_flow``
+       enable 1087.2 ps against 140 ps, and ``syn/budget.py`` lists no path
+       short of its allowances, as it does on the current sources.
+       ``make pnr`` of ``eel_fetch_issue``, ``eel_sched`` and ``eel_flow``
+       with these budgets meets setup and hold at both corners (WC setup
+       +69.9 ps, +91.9 ps and +46.1 ps).
    * - 24
      - With a clock uncertainty u in the SDC, the grant path is timed in
        three unit runs, each subtracting u, while ``make synth`` subtracts it
@@ -298,12 +301,14 @@ budget faults found.
        to core ports, and ``syn/budget.py`` fails when the marked bits differ
        from those of the core timing.
      - ``syn/budget.py`` (0 problems) and ``syn/synth.sh --check-budgets``
-       on the netlist of ``make synth``, and ``make synth-unit`` of
-       ``eel_sched`` (200.8 ps of setup slack). ``make pnr`` with these
-       budgets meets setup and hold at both corners in ``eel_du``,
-       ``eel_ctl``, ``eel_xu``, ``eel_flow``, ``eel_sched`` and
-       ``eel_fetch_issue``; ``eel_bypass``, ``eel_fetch`` and ``eel_regfile`` have not passed it
-       yet.
+       on the netlist of ``make synth``, in which every unit meets setup and
+       the hold misses at core inputs and on one ``eel_sched`` output are
+       left to layout (``doc/synthesis.rst``), and ``make synth-unit`` of
+       ``eel_sched`` on the sources before the two interrupt entry changes
+       (200.8 ps of setup slack). ``make pnr`` with these budgets meets
+       setup and hold at both corners in ``eel_du``, ``eel_ctl``, ``eel_xu``,
+       ``eel_flow``, ``eel_sched`` and ``eel_fetch_issue``. ``eel_bypass``,
+       ``eel_fetch`` and ``eel_regfile`` have not passed it yet.
    * - 25
      - ``eel_fetch`` laid out at two threads has a four-input grant select
        with two queues per grant bit, while the full core has eight grant

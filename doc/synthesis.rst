@@ -815,10 +815,11 @@ above, ``eel_bypass`` has 3347 cells, with a mix of cells that differs from
 that of the instance in the core. The parameters of the other two port sizes
 also give more cells alone (3157 against 3082 and 2055 against 2041), and
 without ``NUM_PAIRS`` the unit has 3600 cells, so the parameters, the
-``reg_id_t`` masks included, reach the flow. ``eel_bypass`` has been taken
-through floorplan only (``make pnr PNR_UNITS=eel_bypass
-PNR_STAGE=floorplan``). There its setup slack is 79.9 ps and its hold slack
--5.9 ps, before the hold repair that the flow makes after global routing.
+``reg_id_t`` masks included, reach the flow. Before its layout,
+``eel_bypass`` was taken through floorplan (``make pnr PNR_UNITS=eel_bypass
+PNR_STAGE=floorplan``), where its setup slack was 79.9 ps and its hold slack
+-5.9 ps, before the hold repair that the flow makes after global routing. Its
+layout is given under Results below.
 
 The block of ``eel_fetch`` in the budget table does not count the boundary
 of ``eel_fetch_issue``, nor does the block of ``eel_regfile`` count that of
@@ -889,9 +890,9 @@ platform's libraries and is left as it is.
 Results
 ~~~~~~~
 
-Every unit was laid out on the current sources with the budget table of
-``syn/budgets.tcl``, each unit on its own with ``EEL_LAYOUT=1`` and the flow
-command of ``make pnr``, and checked with ``syn/pnr_report.py``. The table
+Each unit of the table below was laid out on the current sources with the
+budget table of ``syn/budgets.tcl``, on its own with ``EEL_LAYOUT=1`` and the
+flow command of ``make pnr``, and checked with ``syn/pnr_report.py``. The table
 gives the final report with extracted parasitics at each corner. A unit
 passes when every net is routed, the detailed router leaves no DRC violation,
 no slew, capacitance or fanout limit is violated and setup and hold slack are

@@ -41,83 +41,6 @@ thread's interrupt-vector packet or a micro-op into its R register.
                                                      64 b port 0  port 1
 ```
 
-## Layout
-
-| Folder | Contents |
-|---|---|
-| `rtl/` | The RTL and its file list `eel_core.f` |
-| `doc/` | Specification: `isa.rst`, `interface.rst`, `microarchitecture.rst`, `design_review.rst`, `models.rst` |
-| `dv/` | Testbenches, the instruction-set simulator (`dv/iss`), the assembler (`dv/asm`), kernel models (`dv/kernels`), test programs (`dv/tests/cases`) |
-| `model/` | Murphi models of the memory protocol and the replay pipeline |
-| `formal/` | SymbiYosys harnesses and proof scripts |
-| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
-| `scripts/` | Elaboration, coverage and mutation scripts |
-| `include/` | C register header |
-
-## Running
-
-The tests need Verilator 5, slang, Yosys with `read_slang`, gcc, make and
-Python 3 with NumPy, and SymbiYosys with yices and bitwuzla for the proofs.
-The CI entry point `.ci/run` installs the Debian packages that are missing and
-runs the test command:
-
-```
-make lint test elab formal coverage mutants
-```
-
-| Target | What it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on `rtl/eel_core.f` at 4 threads and 32 registers, at 2 threads and 16 registers, and with the trace on (`TRACE=1`) |
-| `make test` | Unit testbenches (`dv/run_unit.py`), then every program of `dv/tests/cases` and the random programs on the RTL in both modes with and without injected retries, each thread's commit log compared with the ISS (`dv/run_tests.py`), and a set of them on a second build of the core with two threads |
-| `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make model` | The Murphi models (needs the Debian package `rumur`), outside CI |
-| `make measure` | Only the measurement runs, printing one `RESULT` line each |
-| `make soak SOAK_FIRST=N SOAK_SEEDS=M` | M random programs from seed N in more shapes (memops, memops of several threads on shared words, XU operations, duplex packets, nested and register-counted loops, circular and bit-reversed addressing, calls nested three deep, interrupts, one to four threads), each run in both modes with injection, control traffic and resets and compared with the ISS (`dv/tb/README.rst`), outside CI |
-| `make formal` | SymbiYosys proofs at two threads and eight registers of the reservation bound, the scoreboard and commit atomicity (`doc/formal.rst`) |
-| `make coverage` | Line, branch and cover-point coverage over the unit and top-level tests (`doc/coverage.rst`) |
-| `make mutants` | The mutation table of deliberate test bugs (`doc/mutants.rst`) |
-| `make synth` | Synthesis of the full-size core on ASAP7 with the trace off and timing at the slow corner (`doc/synthesis.rst`), outside CI |
-| `make synth-unit UNIT=... PARAMS=...` | The same for one unit alone, outside CI |
-| `make pnr` | Layout with the OpenROAD flow unit by unit from one `syn/config.mk` and one SDC, `eel_regfile` at 2 threads and 16 registers beside its largest bypass port (`eel_bypass`) alone, `eel_fetch` at one thread beside its S select and R register (`eel_fetch_issue`) alone at four threads, every other unit at full size, both corners (`doc/synthesis.rst`), outside CI |
-| `make gatesim` | The netlist of `make synth` in Icarus Verilog with the ASAP7 cell models, started from X, running `four_threads` and `k_sad` in both modes, with data and fetch retries in three of the four runs, checked against the ISS through memory and debug-window reads and against the NumPy model, outside CI |
-
-The Murphi models need `rumur`, which Debian serves under that name.
-
-### CI time
-
-CI must finish `.ci/run` within two hours on a machine with two cores, and
-aims at half an hour. Every runner takes its job count from the cores that it
-may use (`nproc`, or `JOBS=` on the make command line), and its Verilator
-builds, C++ compiles and parallel runs stay within that count, so a two-core
-machine runs two jobs at a time. Within one build folder, `make test` builds
-the ISS, the plain core and memory unit testbenches and the unit testbenches
-once, and `make coverage` and the baselines of `make mutants` reuse them.
-Coverage builds only its instrumented testbenches. The verilated C++ is compiled
-through ccache, with the cache in the build folder, so a mutant's build
-recompiles little more than the files that its change touches, and its
-compiler outputs are removed once its verdict is in, so the thirty mutants do
-not hold thirty builds on disk. The four proofs run in parallel.
-
-| Target | 2 cores |
-|---|---|
-| `lint` | 16 s |
-| `test` | 768 s |
-| `elab` | 8 s |
-| `formal` | 45 s |
-| `coverage` | 763 s |
-| `mutants` | 493 s |
-| total | 2093 s |
-
-Each figure is the wall time of one target, run in the order of the test
-command from a fresh clone in one build folder with an empty HOME, pinned to
-two cores with `taskset -c 0,1`, on an earlier suite of about 630 top-level
-runs, with the tools already installed. The whole of `.ci/run` on the current
-sources (736 top-level runs, of which 12 are known issues), from a fresh clone
-with an empty HOME and pinned to two cores with `taskset`, took 49 minutes,
-beside layout runs on the other cores of the machine. The longest chain of `make
-test` and `make coverage` is the register file unit testbench, whose two
-configurations each build and then run 100,000 cycles one after the other.
-
 ## Features
 
 | Feature | Unit | Top-level test |
@@ -129,60 +52,59 @@ configurations each build and then run 100,000 cycles one after the other.
 | ALU32 in every slot; SIMD, multiplies, dot product, sliding-window FIR, complex multiply, LMS multiply-accumulate, SAD, ACS with HIST in X0 and X1 | `eel_xu`, `eel_alu32` | `alu32`, `xu`, `c_acs_x0`, the six kernels `k_*` |
 | Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*`, `c_fault_entry_clear`, `c_replay_other_thread` |
 | Conditions and one-level `.new` predicates, branches, compare-and-jump, two loop levels, precise exceptions, trap and rte, wait, commit trace (with `TRACE` set) | `eel_flow` | `pred_new`, `c_new_disabled_producer`, `c_pred_new_disabled`, `flow`, `c_loop_end_branch`, `trap`, `misalign`, `data_error`, `c_error_beats_retry` |
-| Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel` and `i_irq_wake_pulse` included), `i_grant_vector_evb`, `i_grant_vector_axi`, `i_grant_vector_writepass`, `i_grant_vector_loop`, `i_grant_entry_memop`, `i_grant_vector_memop`, `i_irq_register_jump`, `i_irq_branch_parks`, `i_irq_park_sweep`, `i_irq_branch_doomed`, `i_irq_redirect_sweep`, `i_irq_redirect_spacing`, `a_irq_route`, `a_irq_route_busy` |
+| Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel` and `i_irq_wake_pulse` included, `i_irq_dropped_line_park` and `i_irq_wait_line_drop` known issues), `i_grant_vector_evb`, `i_grant_vector_axi`, `i_grant_vector_writepass`, `i_grant_vector_loop`, `i_grant_entry_memop`, `i_grant_vector_memop`, `i_irq_register_jump`, `i_irq_branch_parks`, `i_irq_park_sweep`, `i_irq_branch_doomed`, `i_irq_redirect_sweep`, `i_irq_redirect_spacing`, `a_irq_route`, `a_irq_route_busy` |
 | AXI4-Lite control port: thread start, halt, resume, step, debug window, performance counters, one read and one write at a time | `eel_ctl` | `a_step`, `a_resume`, `a_debug_regs`, `a_debug_sched`, `a_grant_debug_memop`, `a_perf_clear`, halt and mode-change runs, second-transfer runs of the `a_` cases, error responses and every performance counter in every run |
 
-Every program runs in interleaved and dynamic mode, with and without injected
-fetch and data retries, and each thread's commit log must equal the ISS's.
-The data memory at the end of a run must equal the image with the logged
-stores applied, and every run first reads the reset value of every control
-register (`dv/tb/README.rst`).
-Kernel outputs are also checked against NumPy fixed-point models
-(`dv/kernels`). The core is also built with two threads (`NUM_THREADS` = 2),
-and the `t2_` cases and a set of the others run on that build in both modes
-against the ISS modelling two threads.
+Every program of `dv/tests/cases` and every random program runs in
+interleaved and dynamic mode, with and without injected fetch and data
+retries, and each thread's commit log must equal the ISS's. The data memory
+at the end of a run must equal the image with the logged stores applied, and
+every run first reads the reset value of every control register
+(`dv/tb/README.rst`). Kernel outputs are also checked against NumPy
+fixed-point models (`dv/kernels`). The core is also built with two threads
+(`NUM_THREADS` = 2), and the `t2_` cases and a set of the others run on that
+build in both modes against the ISS modelling two threads. The fetch unit
+tests are run by `make test` from the fetch testbench in `dv/unit/decode`,
+which has no scheduling mode.
 
-## Measured results
+## Results
 
-| Target | Requirement | Measured | Measured by |
-|---|---|---|---|
-| MAC utilization, four threads running a 16-bit FIR (32 taps, 256 outputs each) with TCM hits | at least 90% of 8 MACs per cycle | 93.7%, with no bank-conflict retry | `make measure` (`k_fir`, interleaved) |
-| Dynamic-mode speedup, one thread running dependent ALU32 packets | at least 1.8 | 2.00 | `make measure` (`m_dyn_chain`) |
-| Issue interval of the ready reserved thread under random load and retries | at most 4 cycles | 4 cycles in both modes; proved by `sched_resv` | `make measure` (`m_resv`), `make formal` |
-| Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); 12 cycles by the worst case worked out in `doc/microarchitecture.rst` (Interrupts) for both modes, checked by `IrqLatency` in every run; not met by one cycle when the reserved thread issues a `wait` in the cycle after its line rises (`i_irq_wait_line_drop`, known issues) | `make measure` (`i_irq_latency`) |
-| Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +77.9 ps with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load, no failing endpoint, no input-to-output path | `make synth` |
-| Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | not met: `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched` and `eel_fetch_issue` pass at both corners on the current sources (worst setup +46.1 ps at WC and worst hold +2.1 ps at BC, both in `eel_flow`); `eel_bypass` is routed with no violation in the flow's report (+30.4 ps) but its per-corner check did not finish; `eel_fetch` at one thread has not finished a layout and `eel_regfile` has not been laid out | `make pnr` |
-| Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` and `k_sad` pass in both modes, three of the four runs with data and fetch retries, every control output known after reset | `make gatesim` |
-| Cells at full size with the trace off | about 240k | 275.6k, per unit below | `make synth` |
+Each target is the figure of the customer requirements (*Requirements*, by
+paragraph) or, for the clock period and the cell budgets, of the architecture
+plan (*Eelpout-DSP core architecture*, Budgets). The measured figure is the
+one recorded in the document named in the last column, and a row names the
+sources where that document gives earlier ones.
 
-| Unit | Cells (`make synth`) | Budget |
+| Target | Measured | Measured by |
 |---|---|---|
-| `eel_fetch` | 84563 | 30000, over |
-| `eel_sched` | 4177 | 10000 |
-| `eel_regfile` | 95986 | 110000 |
-| `eel_xu` X0, X1 | 23251, 23003 | 28000 each |
-| `eel_du` D0, D1 | 8209, 8145 | 9000 each |
-| `eel_flow` | 20912 | 15000, over |
-| `eel_ctl` | 7329 | 8000 |
-| total | 275577 | about 240000, over |
+| Issue bound: a ready, reserved thread issues at least once every four cycles in both modes, under random load and retries from the other threads, proved and measured (*Requirements*, Targets) | 4 cycles in both modes (`m_resv`, 644 intervals in each mode); proved by `sched_resv` | `make measure`, `make formal` (`doc/formal.rst`) |
+| Interrupt latency: at most 12 cycles from the assertion of a reserved thread's line to its first handler packet issuing, worst case over random traffic (*Requirements*, Targets) | 9 cycles, the worst of 36 interrupts (18 in each mode, `i_irq_latency`). The worst case worked out in `doc/microarchitecture.rst` (Interrupts and debug access) is 12 cycles in both modes, and `IrqLatency` checks it in every run. Not met by one cycle when the reserved thread issues a `wait` in the cycle after its line rises (`i_irq_wait_line_drop`), and `IrqLatency` also stops `i_irq_dropped_line_park` at 13 cycles (known issues) | `make measure` |
+| MAC utilization: four threads running a 16-bit FIR with TCM hits sustain at least 90% of eight MACs per cycle (*Requirements*, Targets) | 93.7% (`k_fir`, 32 taps and 256 outputs per thread, interleaved), with no bank-conflict retry | `make measure` |
+| Dynamic-mode speedup: one thread running dependent ALU-only packets reaches at least 1.8 times its interleaved packet rate (*Requirements*, Targets) | 2.00 (`m_dyn_chain`) | `make measure` |
+| Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make measure` |
+| Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +77.9 ps, 0 of 23943 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load | `make synth` (`doc/synthesis.rst`) |
+| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched` and `eel_fetch_issue` pass at both corners (worst setup +46.1 ps at WC and worst hold +2.1 ps at BC, both in `eel_flow`). `eel_bypass` is routed with no violation in the flow's report (+30.4 ps at WC), but its per-corner check did not finish. `eel_fetch` at one thread has not finished a layout, and `eel_regfile` has not been laid out | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
+| Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | `four_threads` and `k_sad` pass in both modes, three of the four runs with data and fetch retries, every control output known after reset, on the netlist of 275577 cells | `make gatesim` (its four runs started one at a time with `dv/gate/run.py --case`, `doc/synthesis.rst`) |
+| Cells of `eel_fetch`: 30000 | 84563, over | `make synth` |
+| Cells of `eel_sched`: 10000 | 4177 | `make synth` |
+| Cells of `eel_regfile`: 110000 | 95986 | `make synth` |
+| Cells of each `eel_xu`: 28000 | 23251 (X0), 23003 (X1) | `make synth` |
+| Cells of each `eel_du`: 9000 | 8209 (D0), 8145 (D1) | `make synth` |
+| Cells of `eel_flow`: 15000 | 20912, over | `make synth` |
+| Cells of `eel_ctl`: 8000 | 7329 | `make synth` |
+| Cells of the full core with the trace off: about 240000 | 275577, over | `make synth` |
+| Proofs at two threads and reduced register counts of the reservation bound, the scoreboard and commit atomicity (*Requirements*, Verification and sign-off) | 4 of 4 proofs pass (two threads, eight registers in the register file). Each of the five planted faults makes its proof fail (`formal/run.sh --faults`). `doc/formal.rst` does not name the sources of these runs | `make formal` (`doc/formal.rst`) |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (764 points), branches 100.0% (850 points), all 38 test-plan and 12 RTL cover points hit | `make coverage` (`doc/coverage.rst`) |
+| Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed, 1 proved equivalent with eqy, none waived, on the sources after the area changes of `eel_ctl` and `eel_xu` | `make mutants` (`doc/mutants.rst`) |
+| Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 28 of 28 runs give their expected result, the registered W decision, the reserved thread's interrupt entry and the entry hold included | `make model` (`doc/models.rst`) |
+| Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | 1600 programs in eighteen shapes, 13867 runs, 1 failed (`soak_7000235`, reduced to `i_irq_dropped_line_park`). 133 programs of the two interrupt shapes alone, 1130 runs, 1 failed (`soak_7002376`, reduced to `i_irq_wait_line_drop`). Both failures are 13-cycle latencies with no data corruption or hang. Run on the sources with the `eel_flow` part of the entry micro-op change and before its `eel_sched` part | `make soak SOAK_FIRST=7000000 SOAK_SEEDS=200` in 8 steps, the 133 programs one at a time with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
+| CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 49 minutes on two cores, beside layout runs on the other cores | `.ci/run` |
 
-| Stage | Worst setup slack (`make synth`) | Where |
-|---|---|---|
-| S | 346.3 ps | decode stage register into the vector buffer ready flag of `eel_fetch` |
-| R | 577.9 ps | load data into the E1 operands of `eel_regfile` |
-| E1 | 722.4 ps | DU compare enable into the owed redirect of `eel_flow` |
-| E2 | 1165.8 ps | `eel_xu` accumulate |
-| E3 | 1318.6 ps | data wake into `eel_sched` |
-| W | 716.3 ps | response code into the replay entries of `eel_du` |
-| core outputs | 77.9 ps | fetch request address of `eel_fetch` |
-
-| Check | Result | Measured by |
-|---|---|---|
-| Proofs of the reservation bound, the scoreboard and commit atomicity (two threads, eight registers), each failing on its planted fault | 4 of 4 pass | `make formal` (`doc/formal.rst`) |
-| Line and branch coverage over the unit and top-level tests, with exclusions | lines 100.0% (764), branches 100.0% (850), all 38 test-plan and 12 design cover points hit | `make coverage` (`doc/coverage.rst`) |
-| Mutation table of 30 deliberate test bugs | 29 killed, 1 proved equivalent with eqy, none waived | `make mutants` (`doc/mutants.rst`) |
-| Murphi models of the memory protocol and the replay pipeline with the registered W decision, the reserved thread's interrupt entry and the entry hold | 28 of 28 runs give their expected result | `make model` (`doc/models.rst`) |
-| Random soak over new seeds in eighteen program shapes (two of them interrupts of the reserved thread under redirect traffic), both modes, with injection, control traffic and resets | 1600 programs, 13867 runs, 13866 passed, 1 failed (`soak_7000235`, reduced to `i_irq_dropped_line_park`), and 133 programs of the two interrupt shapes alone, 1130 runs, 1 failed (`soak_7002376`, reduced to `i_irq_wait_line_drop`), both 13-cycle latencies listed in the known issues; run on the sources with the `eel_flow` part of the entry micro-op change and before its `eel_sched` part. The earlier campaigns (2560 and 160 programs in sixteen shapes) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=7000000 SOAK_SEEDS=200` in 8 steps (`dv/tb/README.rst`) |
+The four performance figures were confirmed with `make measure JOBS=2` on
+the current sources (15 passed, 0 failed). The stage-by-stage slack of
+`make synth`, the per-unit layout figures and the gate-level cycle counts are
+in `doc/synthesis.rst`, and the earlier soak campaigns (2560 and 160 programs
+in sixteen shapes) in `dv/tb/README.rst`.
 
 ## Known issues
 
@@ -205,8 +127,9 @@ unit, which the layout item below does not meet.
   reserved thread's line drops after 4 cycles, before any W could take it, a
   store of the thread parks and removes the entry micro-op already sent, and
   a second line of the thread is taken at the parked store 7 cycles after
-  its own rise. A level line that drops before its entry is owed none, so the
-  core meets the bound there. The miss is in the assertion, which counts on
+  its own rise. `doc/interface.rst` does not say whether the bound holds for
+  a line that drops before its entry. If such a line is owed none, the core
+  meets the bound there and the miss is in the assertion, which counts on
   from the first line's rise while the removed micro-op is in flight. In
   `i_irq_wait_line_drop` the thread issues a `wait` in the cycle after its
   line rises. The entry micro-op is held while the wait is in flight, the
@@ -251,3 +174,82 @@ unit, which the layout item below does not meet.
   is modelled but the 12-cycle latency it protects is not, and the run with the
   hold off gives no error. That bound is checked by `IrqLatency` in
   `eel_sched` in every simulation.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | The RTL and its file list `eel_core.f` |
+| `doc/` | Specification (`isa.rst`, `interface.rst`, `microarchitecture.rst`, `models.rst`), the design review, and the results of the proofs, coverage, mutants, synthesis and layout |
+| `dv/` | Testbenches, the instruction-set simulator (`dv/iss`), the assembler (`dv/asm`), kernel models (`dv/kernels`), test programs (`dv/tests/cases`) |
+| `model/` | Murphi models of the memory protocol and the replay pipeline |
+| `formal/` | SymbiYosys harnesses and proof scripts |
+| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
+| `scripts/` | Elaboration, coverage and mutation scripts |
+| `include/` | C register header |
+
+## Running
+
+The tests need Verilator 5, slang, Yosys with `read_slang`, gcc, make and
+Python 3 with NumPy, and SymbiYosys with yices and bitwuzla for the proofs.
+The CI entry point `.ci/run` installs the Debian packages that are missing and
+runs the test command:
+
+```
+make lint test elab formal coverage mutants
+```
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on `rtl/eel_core.f` at 4 threads and 32 registers, at 2 threads and 16 registers, and with the trace on (`TRACE=1`) |
+| `make test` | Unit testbenches (`dv/run_unit.py`), then every program of `dv/tests/cases` and the random programs on the RTL in both modes with and without injected retries, each thread's commit log compared with the ISS (`dv/run_tests.py`), and a set of them on a second build of the core with two threads |
+| `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
+| `make model` | The Murphi models (needs the Debian package `rumur`), outside CI |
+| `make measure` | Only the measurement runs, printing one `RESULT` line each |
+| `make soak SOAK_FIRST=N SOAK_SEEDS=M` | M random programs from seed N in more shapes (memops, memops of several threads on shared words, XU operations, duplex packets, nested and register-counted loops, circular and bit-reversed addressing, calls nested three deep, interrupts, one to four threads), each run in both modes with injection, control traffic and resets and compared with the ISS (`dv/tb/README.rst`), outside CI |
+| `make formal` | SymbiYosys proofs at two threads and eight registers of the reservation bound, the scoreboard and commit atomicity (`doc/formal.rst`) |
+| `make coverage` | Line, branch and cover-point coverage over the unit and top-level tests (`doc/coverage.rst`) |
+| `make mutants` | The mutation table of one-line RTL faults, each planted in a copy of the RTL (`doc/mutants.rst`) |
+| `make synth` | Synthesis of the full-size core on ASAP7 with the trace off and timing at the slow corner (`doc/synthesis.rst`), outside CI |
+| `make synth-unit UNIT=... PARAMS=...` | The same for one unit alone, outside CI |
+| `make pnr` | Layout with the OpenROAD flow unit by unit from one `syn/config.mk` and one SDC, `eel_regfile` at 2 threads and 16 registers beside its largest bypass port (`eel_bypass`) alone, `eel_fetch` at one thread beside its S select and R register (`eel_fetch_issue`) alone at four threads, every other unit at full size, both corners (`doc/synthesis.rst`), outside CI |
+| `make gatesim` | The netlist of `make synth` in Icarus Verilog with the ASAP7 cell models, started from X, running `four_threads` and `k_sad` in both modes, with data and fetch retries in three of the four runs, checked against the ISS through memory and debug-window reads and against the NumPy model, outside CI |
+
+The Murphi models need `rumur`, which Debian serves under that name.
+
+### CI time
+
+CI must finish `.ci/run` within two hours on a machine with two cores, and
+aims at half an hour. Every runner takes its job count from the cores that it
+may use (`nproc`, or `JOBS=` on the make command line), and its Verilator
+builds, C++ compiles and parallel runs stay within that count, so a two-core
+machine runs two jobs at a time. Within one build folder, `make test` builds
+the ISS, the plain core and memory unit testbenches and the unit testbenches
+once, and `make coverage` and the baselines of `make mutants` reuse them.
+Coverage builds only its instrumented testbenches. The verilated C++ is compiled
+through ccache, with the cache in the build folder, so a mutant's build
+recompiles little more than the files that its change touches, and its
+compiler outputs are removed once its verdict is in, so the thirty mutants do
+not hold thirty builds on disk. The proofs run as many at a time as there are
+jobs.
+
+| Target | 2 cores |
+|---|---|
+| `lint` | 16 s |
+| `test` | 768 s |
+| `elab` | 8 s |
+| `formal` | 45 s |
+| `coverage` | 763 s |
+| `mutants` | 493 s |
+| total | 2093 s |
+
+Each figure is the wall time of one target, run in the order of the test
+command from a fresh clone in one build folder with an empty HOME, pinned to
+two cores with `taskset -c 0,1`, on an earlier suite of about 630 top-level
+runs, with the tools already installed. The whole of `.ci/run` on the current
+sources (736 top-level results from 712 testbench runs, of which 12 are
+known issues), from a fresh clone
+with an empty HOME and pinned to two cores with `taskset`, took 49 minutes,
+beside layout runs on the other cores of the machine. The longest chain of `make
+test` and `make coverage` is the register file unit testbench, whose two
+configurations each build and then run 100,000 cycles one after the other.
