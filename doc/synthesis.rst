@@ -863,8 +863,11 @@ of slack, 30 ps of it from the smaller uncertainty.
 corner. The flow's own final report gives the worst corner only, so the script
 also loads the final database with its extracted parasitics
 (``6_final.odb``, ``6_final.spef``) through the flow's ``run`` target and
-times each corner on its own. It names up to five failing paths per corner
-and check. A unit fails when:
+times each corner on its own. It takes the worst path of each corner and
+check, then lists only the endpoints at or below zero slack, because listing
+every endpoint of a unit with thousands of pass-through limits
+(``eel_bypass``) took longer than its layout. It names up to five failing
+paths per corner and check. A unit fails when:
 
 * a stage log is missing or left as ``.tmp.log`` (a failed stage), or a final
   result is missing,
@@ -992,6 +995,34 @@ not negative at WC and BC.
      - +229.3
      - +20.1
      - Pass
+   * - ``eel_fetch``
+     - WC
+     - 39824
+     - 4522.0
+     - +52.9
+     - +38.7
+     - Pass
+   * - ``eel_fetch``
+     - BC
+     - 39824
+     - 4522.0
+     - +325.5
+     - +7.4
+     - Pass
+   * - ``eel_bypass``
+     - WC
+     - 5711
+     - 490.7
+     - +30.3
+     - +140.3
+     - Pass
+   * - ``eel_bypass``
+     - BC
+     - 5711
+     - 490.7
+     - +214.1
+     - +58.3
+     - Pass
 
 Each of these is the first layout of the unit on the current sources and
 budgets, and each passes every check of ``syn/pnr_report.py``. The layouts ran one
@@ -1006,18 +1037,14 @@ at WC when it was part of ``eel_sched``, and now meets setup with 69.9 ps.
 ``eel_flow`` holds the E1 slot enables that missed by 39.7 ps in its earlier
 layout, and now meets setup with 46.1 ps.
 
-``eel_bypass`` was laid out in the same way (25 minutes on two threads). Its
-routed database has 5711 cells (490.7 um2), and the flow's final report gives
-no DRC violation, no slew, capacitance or fanout violation, no setup or hold
-violation and a worst setup slack of +30.4 ps at the worst corner. The
-per-corner timing of ``syn/pnr_report.py``, which lists every path of a unit
-with 6816 pass-through limits, was stopped after 15 minutes without a result,
-so the unit has not passed the check.
-
-``eel_fetch`` at one thread was started after ``eel_flow`` and had reached
-detailed routing, not a result, when this table was written. ``eel_regfile``
-at two threads and 16 registers has not been laid out on the current
-sources. Neither has passed ``make pnr``.
+``eel_bypass`` was laid out in the same way, in 25 minutes on two threads.
+``eel_fetch`` at one thread took 64 minutes to the end of routing on six
+threads with a peak of 11.3 GB in detailed routing, and its final report
+was made again on its own because the first was stopped. ``eel_fetch`` is the
+layout-only size of one thread (``doc/interface.rst``), and the S select and R
+register that it holds at that size are the four-thread ones of
+``eel_fetch_issue`` above. ``eel_regfile`` at two threads and 16 registers
+has not passed ``make pnr`` (see the README's known issues).
 
 Earlier layouts, made before the S select and the R packet register moved into
 ``eel_fetch``, before the clock uncertainty and before the per-path budgets,

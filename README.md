@@ -83,7 +83,7 @@ sources where that document gives earlier ones.
 | Dynamic-mode speedup: one thread running dependent ALU-only packets reaches at least 1.8 times its interleaved packet rate (*Requirements*, Targets) | 2.00 (`m_dyn_chain`) | `make measure` |
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make measure` |
 | Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +77.9 ps, 0 of 23943 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load | `make synth` (`doc/synthesis.rst`) |
-| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched` and `eel_fetch_issue` pass at both corners (worst setup +46.1 ps at WC and worst hold +2.1 ps at BC, both in `eel_flow`). `eel_bypass` is routed with no violation in the flow's report (+30.4 ps at WC), but its per-corner check did not finish. `eel_fetch` at one thread has not finished a layout, and `eel_regfile` has not been laid out | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
+| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. Eight of the nine layout units pass at both corners: `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched`, `eel_fetch_issue`, `eel_bypass` and `eel_fetch` at one thread (worst setup +30.3 ps at WC in `eel_bypass`, worst hold +2.1 ps at BC in `eel_flow`). `eel_regfile` at two threads and 16 registers has not passed | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
 | Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | `four_threads` and `k_sad` pass in both modes, three of the four runs with data and fetch retries, every control output known after reset, on the netlist of 275577 cells | `make gatesim` (its four runs started one at a time with `dv/gate/run.py --case`, `doc/synthesis.rst`) |
 | Cells of `eel_fetch`: 30000 | 84563, over | `make synth` |
 | Cells of `eel_sched`: 10000 | 4177 | `make synth` |
@@ -113,15 +113,10 @@ unit, which the layout item below does not meet.
 
 - Layout sign-off is not met (`make pnr`, `doc/synthesis.rst`). On the
   current sources and budgets `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`,
-  `eel_sched` and `eel_fetch_issue` are routed with no DRC violation and meet
-  setup and hold at both corners, each in its first layout.
-  `eel_bypass`, the largest bypass port of `eel_regfile` laid out alone, is
-  routed with no DRC violation and the flow's final report gives +30.4 ps of
-  setup and no setup or hold violation, but the per-corner timing of
-  `syn/pnr_report.py` did not finish in 15 minutes, so it has not passed the
-  check. The layout of `eel_fetch` at one thread was started and had not
-  finished, and `eel_regfile` at two threads and 16 registers has not been
-  laid out on the current sources. No unit needed a second attempt.
+  `eel_sched`, `eel_fetch_issue`, `eel_bypass` and `eel_fetch` at one thread
+  are routed with no DRC violation and meet setup and hold at both corners,
+  each in its first layout. `eel_regfile` at two threads and 16 registers
+  has not passed `make pnr`.
 - Two cases found by the soak stop on `IrqLatency` with 13 cycles, in both
   modes (`dv/tests/known_issues.txt`). In `i_irq_dropped_line_park` the
   reserved thread's line drops after 4 cycles, before any W could take it, a
