@@ -25,7 +25,7 @@ all: lint test elab
 
 # lint
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-layout
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall rtl/eel_lint.vlt -F $(RTL_F) --top-module $(TOP)
@@ -36,6 +36,28 @@ lint-slang:
 	$(SLANG) -q -F $(RTL_F) --top $(TOP) -Werror
 	$(SLANG) -q -F $(RTL_F) --top $(TOP) -Werror -G NUM_THREADS=2 -G NUM_GPRS=16
 	$(SLANG) -q -F $(RTL_F) --top $(TOP) -Werror -G TRACE=1
+
+# Every unit of make pnr is also linted alone at the size it is laid out at.
+# The parameters are read through make from syn/config.mk, as the flow reads
+# them. A unit without a line there fails, because the flow would quietly lay
+# it out at its defaults.
+LAYOUT_UNITS := eel_ctl eel_du eel_sched eel_flow eel_xu eel_fetch_issue eel_bypass eel_fetch eel_regfile
+LINT_LAYOUT := $(addprefix lint-layout-,$(LAYOUT_UNITS))
+.PHONY: lint-layout $(LINT_LAYOUT)
+
+layout_query = $(shell MAKEFLAGS= $(MAKE) -s --no-print-directory -f syn/config.mk \
+  --eval='layout-params: ; @echo $$(origin EEL_LAYOUT_PARAMS_$(1)) $$(EEL_LAYOUT_PARAMS_$(1))' layout-params)
+layout_params = $(if $(filter file,$(firstword $(1))),$(wordlist 2,$(words $(1)),$(1)),\
+  $(error syn/config.mk gives no EEL_LAYOUT_PARAMS_$(2)))
+# NAME VALUE pairs to -GNAME=VALUE
+overrides = $(if $(1),-G$(word 1,$(1))=$(word 2,$(1)) $(call overrides,$(wordlist 3,$(words $(1)),$(1))))
+layout_overrides = $(call overrides,$(call layout_params,$(call layout_query,$(1)),$(1)))
+
+lint-layout: $(LINT_LAYOUT)
+
+$(LINT_LAYOUT): lint-layout-%:
+	$(VERILATOR) --lint-only -Wall rtl/eel_lint.vlt -F $(RTL_F) --top-module $* $(call layout_overrides,$*)
+	$(SLANG) -q -F $(RTL_F) --top $* -Werror $(call layout_overrides,$*)
 
 # elaboration checks
 
@@ -100,7 +122,7 @@ synth-unit:
 # parasitics of the global routes, which is no sign-off, and PNR_STAGE=synth
 # or floorplan stops there to check the set-up of a unit
 .PHONY: pnr
-PNR_UNITS ?= eel_ctl eel_du eel_sched eel_flow eel_xu eel_fetch_issue eel_bypass eel_fetch eel_regfile
+PNR_UNITS ?= $(LAYOUT_UNITS)
 PNR_CORES ?= 2
 PNR_STAGE ?= finish
 pnr:

@@ -67,7 +67,7 @@ make lint test elab formal coverage mutants
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `rtl/eel_core.f` at 4 threads and 32 registers, at 2 threads and 16 registers, and with the trace on (`TRACE=1`) |
+| `make lint` | Verilator `-Wall` and slang on `rtl/eel_core.f` at 4 threads and 32 registers, at 2 threads and 16 registers, and with the trace on (`TRACE=1`), and on every unit of `make pnr` alone at the parameters it is laid out with in `syn/config.mk` |
 | `make test` | Unit testbenches (`dv/run_unit.py`), then every program of `dv/tests/cases` and the random programs on the RTL in both modes with and without injected retries, each thread's commit log compared with the ISS (`dv/run_tests.py`), and a set of them on a second build of the core with two threads |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make model` | The Murphi models (needs the Debian package `rumur`), outside CI |
