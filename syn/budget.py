@@ -57,6 +57,26 @@ def plain(name):
     return re.sub(r"\W", "_", name)
 
 
+PIN = re.compile(r"(.+)/([A-Za-z0-9_]+)(?:\[(\d+)\])?")
+
+
+def table(path, width):
+    """The tab-separated rows of a file of make synth, each of exactly width fields."""
+    if not path.is_file():
+        fail(f"{path} is missing")
+    for line in path.read_text().splitlines():
+        fields = line.split("\t")
+        if len(fields) != width:
+            fail(f"unparsed line in {path.name}: {line}")
+        yield fields
+
+
+def path_timing(fields, names):
+    """The figures of the worst path through a bit, None where no path is timed."""
+    timing = dict(zip(names, (number(field) for field in fields)))
+    return None if math.isinf(timing["slack"]) else timing
+
+
 class Clock:
     """The figures of syn/constraint.sdc that the budgets depend on."""
 
@@ -106,37 +126,33 @@ class Design:
         self.read_pairs(out)
         self.memo = {}
 
+    def add_bit(self, instance, port, index, direction, pin):
+        bits = self.ports.setdefault(instance, {}).setdefault(port, (direction, {}))[1]
+        if index is None:
+            self.scalars.add(f"{instance}/{port}")
+        bit = int(index or 0)
+        if bit in bits:
+            fail(f"pin {pin} is listed twice")
+        bits[bit] = pin
+        return bit
+
     def read_boundary(self, path):
-        if not path.is_file():
-            fail(f"{path} is missing")
-        for line in path.read_text().splitlines():
-            fields = line.split("\t")
-            if len(fields) != 9:
-                fail(f"unparsed line in {path.name}: {line}")
+        for fields in table(path, 9):
             pin, direction, driver, kind = fields[:4]
-            match = re.fullmatch(r"(.+)/([A-Za-z0-9_]+)(?:\[(\d+)\])?", pin)
+            match = PIN.fullmatch(pin)
             if not match:
                 fail(f"unparsed pin {pin}")
             instance, port, index = match.groups()
             if port == "clk_i":
                 continue
-            bits = self.ports.setdefault(instance, {}).setdefault(port, (direction, {}))[1]
-            if index is None:
-                self.scalars.add(f"{instance}/{port}")
-            bit = int(index or 0)
-            if bit in bits:
-                fail(f"pin {pin} is listed twice")
-            bits[bit] = pin
+            bit = self.add_bit(instance, port, index, direction, pin)
             net = self.nets.setdefault(driver, Net(driver))
             if kind == "port":
                 net.core_input = True
             if "core_output" in kind.split():
                 net.core_output = True
             if fields[4] != "-":
-                timing = tuple(number(field) for field in fields[4:])
-                net.timing = dict(zip(("arrival", "slack", "early", "hold", "before"), timing))
-                if math.isinf(net.timing["slack"]):
-                    net.timing = None
+                net.timing = path_timing(fields[4:], ("arrival", "slack", "early", "hold", "before"))
             if direction == "input":
                 net.receivers.append((instance, pin))
             self.pins[pin] = (instance, port, bit, direction, net)
@@ -147,36 +163,22 @@ class Design:
         The net of such a bit may also cross the boundary of the unit that
         holds it, so the bit gets no shared net and is no receiver of one.
         """
-        if not path.is_file():
-            fail(f"{path} is missing")
         found = set()
-        for line in path.read_text().splitlines():
-            fields = line.split("\t")
-            if len(fields) != 10:
-                fail(f"unparsed line in {path.name}: {line}")
+        for fields in table(path, 10):
             pin, direction, driver, kind = fields[:4]
-            match = re.fullmatch(r"(.+)/([A-Za-z0-9_]+)(?:\[(\d+)\])?", pin)
+            match = PIN.fullmatch(pin)
             if not match or match.group(1) not in NESTED:
                 fail(f"unparsed pin {pin} in {path.name}")
             instance, port, index = match.groups()
             found.add(instance)
             if port == "clk_i":
                 continue
-            bits = self.ports.setdefault(instance, {}).setdefault(port, (direction, {}))[1]
-            if index is None:
-                self.scalars.add(f"{instance}/{port}")
-            bit = int(index or 0)
-            if bit in bits:
-                fail(f"pin {pin} is listed twice")
-            bits[bit] = pin
+            bit = self.add_bit(instance, port, index, direction, pin)
             net = Net(driver)
             net.core_input = kind == "port"
             net.core_output = "core_output" in kind.split()
             if fields[4] != "-":
-                timing = tuple(number(field) for field in fields[4:8])
-                net.timing = dict(zip(("arrival", "slack", "early", "hold"), timing))
-                if math.isinf(net.timing["slack"]):
-                    net.timing = None
+                net.timing = path_timing(fields[4:8], ("arrival", "slack", "early", "hold"))
             crossings = (0, 0)
             if net.timing is not None:
                 crossings = (int(fields[8]), int(fields[9]))
@@ -196,14 +198,8 @@ class Design:
         for line in units.read_text().splitlines() + nested.read_text().splitlines():
             instance, _ = line.split("\t")
             path = out / "pairs" / f"{plain(instance)}.tsv"
-            if not path.is_file():
-                fail(f"{path} is missing")
             pairs = self.pairs.setdefault(instance, {})
-            for row in path.read_text().splitlines():
-                fields = row.split("\t")
-                if len(fields) != 4:
-                    fail(f"unparsed line in {path.name}: {row}")
-                source, target, late, early = fields
+            for source, target, late, early in table(path, 4):
                 if "-" in (late, early):
                     fail(f"{instance}: no timed path from {source} to {target}")
                 for bit in (source, target):
@@ -646,14 +642,8 @@ def timed_units(folder):
     rows = []
     failed = False
     for unit, instance in INSTANCES:
-        path = folder / f"{plain(instance)}.txt"
-        if not path.is_file():
-            fail(f"{path} is missing")
         result = {}
-        for line in path.read_text().splitlines():
-            fields = line.split("\t")
-            if len(fields) != 6:
-                fail(f"unparsed line in {path.name}: {line}")
+        for fields in table(folder / f"{plain(instance)}.txt", 6):
             result[fields[0]] = (float(fields[1]), int(fields[2]), int(fields[3]), fields[4], fields[5])
         if set(result) != {"max", "min"}:
             fail(f"{path.name} lacks setup or hold")

@@ -238,6 +238,24 @@ def setup_report(args, unit):
             f"{tracks:.0f} edge tracks, pins {'one track' if spacing == 1 else 'two tracks'} apart"], problems
 
 
+def corner_rows(unit, cells, area, corners, drc, routed):
+    """One row a corner, and the slack problems of the unit."""
+    rows = []
+    problems = []
+    for corner in CORNERS:
+        setup, setup_failing, setup_total, _ = corners[(corner, "max")]
+        hold, hold_failing, _, _ = corners[(corner, "min")]
+        rows.append(f"  {unit:<12} {corner:<3} {int(cells):>7} {area:>9.1f} {setup:>9.1f} {setup_total:>10.1f} "
+                    f"{setup_failing:>6} {hold:>8.1f} {hold_failing:>6} {drc:>5} {routed:>6}")
+        if setup < 0:
+            problems.append(f"setup slack {setup:.1f} ps at {corner}")
+        if hold < 0:
+            problems.append(f"hold slack {hold:.1f} ps at {corner}")
+    for corner, check, slack, start, end in corners["paths"]:
+        problems.append(f"{corner} {check} {slack:.1f} ps from {start} to {end}")
+    return rows, problems
+
+
 def grt_report(args, unit):
     """Timing after global routing: a figure on the way, never a sign-off."""
     work = args.build.resolve()
@@ -253,20 +271,8 @@ def grt_report(args, unit):
     if cells is None or area is None:
         raise ReportError("5_1_grt.json has no cell count or area")
     corners = corner_figures(args, unit, work, args.build.resolve(), GRT_TCL)
-    rows = []
-    problems = ["global route only: no net is routed and no router DRC check has run"]
-    for corner in CORNERS:
-        setup, setup_failing, setup_total, _ = corners[(corner, "max")]
-        hold, hold_failing, _, _ = corners[(corner, "min")]
-        rows.append(f"  {unit:<12} {corner:<3} {int(cells):>7} {area:>9.1f} {setup:>9.1f} {setup_total:>10.1f} "
-                    f"{setup_failing:>6} {hold:>8.1f} {hold_failing:>6} {'-':>5} {'grt':>6}")
-        if setup < 0:
-            problems.append(f"setup slack {setup:.1f} ps at {corner}")
-        if hold < 0:
-            problems.append(f"hold slack {hold:.1f} ps at {corner}")
-    for corner, check, slack, start, end in corners["paths"]:
-        problems.append(f"{corner} {check} {slack:.1f} ps from {start} to {end}")
-    return rows, problems
+    rows, problems = corner_rows(unit, cells, area, corners, "-", "grt")
+    return rows, ["global route only: no net is routed and no router DRC check has run"] + problems
 
 
 def unit_report(args, unit):
@@ -274,13 +280,7 @@ def unit_report(args, unit):
     logs = work / "logs" / PLATFORM / unit / VARIANT
     reports = work / "reports" / PLATFORM / unit / VARIANT
     results = work / "results" / PLATFORM / unit / VARIANT
-    if not logs.is_dir():
-        raise ReportError("no logs, the flow did not run")
-    for name in STAGE_LOGS:
-        if (logs / name.replace(".log", ".tmp.log")).is_file():
-            raise ReportError(f"stage {name[:-4]} failed")
-        if not (logs / name).is_file():
-            raise ReportError(f"stage {name[:-4]} did not run")
+    check_stages(logs, STAGE_LOGS[-1])
     for name in ("6_final.odb", "6_final.sdc", "6_final.spef", "6_final.v"):
         if not (results / name).is_file():
             raise ReportError(f"{name} is missing")
@@ -297,7 +297,6 @@ def unit_report(args, unit):
     corners = corner_figures(args, unit, work, args.build.resolve())
     opens = 0 if corners["routed"] else 1
 
-    rows = []
     problems = []
     if drc:
         problems.append(f"{drc} router DRC violations")
@@ -306,17 +305,8 @@ def unit_report(args, unit):
     for name in ("max_slew_violation_count", "max_fanout_violation_count", "max_cap_violation_count"):
         if finish[name]:
             problems.append(f"{int(finish[name])} {name.replace('_', ' ')[:-6]}s")
-    for corner in CORNERS:
-        setup, setup_failing, setup_total, endpoints = corners[(corner, "max")]
-        hold, hold_failing, _, _ = corners[(corner, "min")]
-        rows.append(f"  {unit:<12} {corner:<3} {int(cells):>7} {area:>9.1f} {setup:>9.1f} {setup_total:>10.1f} "
-                    f"{setup_failing:>6} {hold:>8.1f} {hold_failing:>6} {drc:>5} {'yes' if not opens else 'no':>6}")
-        if setup < 0:
-            problems.append(f"setup slack {setup:.1f} ps at {corner}")
-        if hold < 0:
-            problems.append(f"hold slack {hold:.1f} ps at {corner}")
-    for corner, check, slack, start, end in corners["paths"]:
-        problems.append(f"{corner} {check} {slack:.1f} ps from {start} to {end}")
+    rows, slack_problems = corner_rows(unit, cells, area, corners, drc, "no" if opens else "yes")
+    problems += slack_problems
     worst = min(corners[(corner, "max")][0] for corner in CORNERS)
     if not math.isclose(worst, finish["report_worst_slack"], abs_tol=1.0):
         problems.append(f"corner timing {worst:.1f} ps disagrees with 6_finish.rpt "
