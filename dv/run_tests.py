@@ -116,7 +116,9 @@ ISSUE_TO_RECORD = 6
 FAIR_CASE = "m_fetch_fair"
 FAIR_EXTRA = ("+note_fetch=1",)
 FAIR_RUNS = [Run(0, 71, 0, 30, 0, extra=FAIR_EXTRA), Run(1, 72, 0, 30, 0, extra=FAIR_EXTRA)]
-MEASURE_CASES = (MAC_CASE, DYN_CASE, RESV_CASE, IRQ_CASE, FAIR_CASE)
+MEASURE_RUNS = {MAC_CASE: [MAC_RUN], DYN_CASE: DYN_RUNS, RESV_CASE: RESV_RUNS, IRQ_CASE: IRQ_RUNS,
+                FAIR_CASE: FAIR_RUNS}
+MEASURE_CASES = tuple(MEASURE_RUNS)
 # measurements without a bound in the specification
 UNBOUNDED = ("fetch_fairness",)
 
@@ -1509,18 +1511,7 @@ def case_runs(job, quick, measure_only):
             return TWO_THREAD_RUNS + TWO_THREAD_RESV_RUNS
         return list(TWO_THREAD_RUNS)
     if measure_only:
-        runs = []
-        if name == MAC_CASE:
-            runs.append(MAC_RUN)
-        if name == DYN_CASE:
-            runs += DYN_RUNS
-        if name == RESV_CASE:
-            runs += RESV_RUNS
-        if name == IRQ_CASE:
-            runs += IRQ_RUNS
-        if name == FAIR_CASE:
-            runs += FAIR_RUNS
-        return runs
+        return list(MEASURE_RUNS.get(name, []))
     if quick:
         return list(QUICK_RUNS)
     runs = list(FULL_RUNS)
@@ -1534,12 +1525,9 @@ def case_runs(job, quick, measure_only):
         runs += OVERLAP_RUNS
     if any(name.startswith(prefix) for prefix in SECOND_CASES):
         runs += SECOND_RUNS
-    if name == RESV_CASE:
-        runs += RESV_RUNS
-    if name == IRQ_CASE:
-        runs += IRQ_RUNS
-    if name == FAIR_CASE:
-        runs += FAIR_RUNS
+    # the plain runs already hold those of MAC_CASE and DYN_CASE
+    if name in (RESV_CASE, IRQ_CASE, FAIR_CASE):
+        runs += MEASURE_RUNS[name]
     return runs
 
 
