@@ -80,6 +80,30 @@ module tb_axi_master
     aborted = 1;
   endfunction
 
+  // Each task holds its ready until the valid, a reset or the timeout, and returns in the
+  // cycle after the handshake.
+  task automatic take_write_response();
+    int unsigned waited = 0;
+
+    bready_o <= 1'b1;
+    do begin
+      @(posedge clk_i);
+      waited++;
+    end while (!bvalid_i && rst_ni && waited <= Timeout);
+    bready_o <= 1'b0;
+  endtask
+
+  task automatic take_read_data();
+    int unsigned waited = 0;
+
+    rready_o <= 1'b1;
+    do begin
+      @(posedge clk_i);
+      waited++;
+    end while (!rvalid_i && rst_ni && waited <= Timeout);
+    rready_o <= 1'b0;
+  endtask
+
   // address and data go out on their own random delays
   task automatic write(logic [AxiAddrW-1:0] addr, logic [31:0] data, logic [1:0] expect_resp,
                        logic [3:0] strb = 4'hf);
@@ -136,13 +160,7 @@ module tb_axi_master
       write_with_second();
     end else begin
       repeat (pick(0, 2)) @(posedge clk_i);
-      bready_o <= 1'b1;
-      waited = 0;
-      do begin
-        @(posedge clk_i);
-        waited++;
-      end while (!bvalid_i && rst_ni && waited <= Timeout);
-      bready_o <= 1'b0;
+      take_write_response();
     end
     if (!rst_ni) begin
       abort();
@@ -230,13 +248,7 @@ module tb_axi_master
     if (rst_ni && !(aw_done && w_done)) tb_error("axi: second write not accepted");
 
     if (rst_ni && aw_done && w_done) begin
-      bready_o <= 1'b1;
-      waited = 0;
-      do begin
-        @(posedge clk_i);
-        waited++;
-      end while (!bvalid_i && rst_ni && waited <= Timeout);
-      bready_o <= 1'b0;
+      take_write_response();
       if (rst_ni && !bvalid_i) begin
         tb_error("axi: no write response for the second write");
       end else if (rst_ni && bresp_i !== RespDecErr) begin
@@ -276,13 +288,7 @@ module tb_axi_master
     if (second_pct != 0 && chance(second_pct)) begin
       read_with_second();
     end else begin
-      rready_o <= 1'b1;
-      waited = 0;
-      do begin
-        @(posedge clk_i);
-        waited++;
-      end while (!rvalid_i && rst_ni && waited <= Timeout);
-      rready_o <= 1'b0;
+      take_read_data();
     end
     data = rdata_i;
     if (!rst_ni) begin
@@ -364,13 +370,7 @@ module tb_axi_master
     if (rst_ni && !accepted) tb_error("axi: second read of ID not accepted");
 
     if (rst_ni && accepted) begin
-      rready_o <= 1'b1;
-      waited = 0;
-      do begin
-        @(posedge clk_i);
-        waited++;
-      end while (!rvalid_i && rst_ni && waited <= Timeout);
-      rready_o <= 1'b0;
+      take_read_data();
       if (rst_ni && !rvalid_i) begin
         tb_error("axi: no read response for the second read of ID");
       end else if (rst_ni && (rresp_i !== RespOkay || rdata_i !== CoreId)) begin
@@ -399,13 +399,7 @@ module tb_axi_master
     end
 
     if (rst_ni && arready_i) begin
-      rready_o <= 1'b1;
-      waited = 0;
-      do begin
-        @(posedge clk_i);
-        waited++;
-      end while (!rvalid_i && rst_ni && waited <= Timeout);
-      rready_o <= 1'b0;
+      take_read_data();
       if (rst_ni && !rvalid_i) begin
         tb_error("axi: no read response for the background read of ID");
       end else if (rst_ni && (rresp_i !== RespOkay || rdata_i !== CoreId)) begin
