@@ -297,6 +297,20 @@ module tb_fetch;
     return b;
   endfunction
 
+  // one-word loop packet of a random level, its start up to 24 words back
+  function automatic logic [31:0] loop_word(logic reg_count, int unsigned max_count);
+    return {
+      2'b10,
+      2'b00,
+      2'b10,
+      4'd5,
+      1'($urandom),
+      reg_count,
+      10'(-$urandom_range(24)),
+      10'($urandom_range(max_count))
+    };
+  endfunction
+
   task automatic gen_image();
     int a;
     int n;
@@ -306,28 +320,10 @@ module tb_fetch;
       starts.push_back(32'(4 * a));
       r = $urandom_range(99);
       if (r < 4) begin
-        mem[a] = {
-          2'b10,
-          2'b00,
-          2'b10,
-          4'd5,
-          1'($urandom),
-          1'b0,
-          10'(-$urandom_range(24)),
-          10'($urandom_range(5))
-        };
+        mem[a] = loop_word(1'b0, 5);
         a += 1;
       end else if (r < 6) begin
-        mem[a] = {
-          2'b10,
-          2'b00,
-          2'b10,
-          4'd5,
-          1'($urandom),
-          1'b1,
-          10'(-$urandom_range(24)),
-          10'($urandom_range(31))
-        };
+        mem[a] = loop_word(1'b1, 31);
         a += 1;
       end else if (r < 9) begin
         mem[a]   = {2'b01, body()};

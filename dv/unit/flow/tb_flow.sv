@@ -565,6 +565,23 @@ module tb_flow
     return e;
   endfunction
 
+  // interrupt entry micro-op, with the interrupt line in its immediate
+  function automatic entry_t entry_uop(int tid, logic [31:0] line);
+    entry_t e;
+    e = packet(tid, 32'h0);
+    e.pkt.header.irq = 1'b1;
+    e.pkt.uop[0].imm = line;
+    return e;
+  endfunction
+
+  // handler packet from the vector buffer
+  function automatic entry_t vector_packet(int tid, logic [31:0] pc);
+    entry_t e;
+    e = packet(tid, pc);
+    e.from_vector = 1'b1;
+    return e;
+  endfunction
+
   function automatic cond_t cond(logic neg, logic is_new, int pred);
     return '{en: 1'b1, neg: neg, is_new: is_new, pred: 2'(pred)};
   endfunction
@@ -958,16 +975,12 @@ module tb_flow
   // is dropped with the cancel cause on wdec, CAUSE keeps its value, and fetch
   // goes back to the packet after the older one.
   task automatic test_irq_cancel();
-    entry_t e;
     entry_t seq[$];
     logic [31:0] cause_before;
 
     seq.push_back(with_flow(packet(0, 32'h308), SlotD1, FL_TFRCR, 32'h0, 32'h1, CR_STATUS));
     seq.push_back(with_flow(packet(0, 32'h30c), SlotD1, FL_TFRCR, 32'h0, 32'h0, CR_STATUS));
-    e = packet(0, 32'h0);
-    e.pkt.header.irq = 1'b1;
-    e.pkt.uop[0].imm = 32'd5;
-    seq.push_back(e);
+    seq.push_back(entry_uop(0, 32'd5));
     repeat (4) seq.push_back(bubble());
 
     cause_before = dut.cause_q[0];
@@ -993,30 +1006,19 @@ module tb_flow
   // that packet when the buffer held the current vector, and removes it with a
   // redirect to the vector when it held a stale one.
   task automatic test_irq_fast();
-    entry_t e;
     entry_t seq[$];
 
     seq.push_back(with_flow(packet(1, 32'h580), SlotD1, FL_TFRCR, 32'h0, 32'h4000, CR_EVB));
     seq.push_back(with_flow(packet(1, 32'h584), SlotD1, FL_TFRCR, 32'h0, 32'h1, CR_STATUS));
     repeat (4) seq.push_back(bubble());
-    e = packet(1, 32'h0);
-    e.pkt.header.irq = 1'b1;
-    e.pkt.uop[0].imm = 32'd3;
-    seq.push_back(e);
-    e = packet(1, 32'h4060);
-    e.from_vector = 1'b1;
-    seq.push_back(e);
+    seq.push_back(entry_uop(1, 32'd3));
+    seq.push_back(vector_packet(1, 32'h4060));
     repeat (6) seq.push_back(bubble());
 
     seq.push_back(with_flow(packet(1, 32'h4064), SlotD1, FL_TFRCR, 32'h0, 32'h1, CR_STATUS));
     repeat (4) seq.push_back(bubble());
-    e = packet(1, 32'h0);
-    e.pkt.header.irq = 1'b1;
-    e.pkt.uop[0].imm = 32'd4;
-    seq.push_back(e);
-    e = packet(1, 32'h5060);
-    e.from_vector = 1'b1;
-    seq.push_back(e);
+    seq.push_back(entry_uop(1, 32'd4));
+    seq.push_back(vector_packet(1, 32'h5060));
     repeat (6) seq.push_back(bubble());
 
     run(seq);
