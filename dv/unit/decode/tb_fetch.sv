@@ -505,6 +505,10 @@ module tb_fetch;
     cycle++;
   endtask
 
+  task automatic step_until_vec_ready();
+    for (int waited = 0; !vec_ready && waited < 50; waited++) step();
+  endtask
+
   initial begin
     int cycles;
     int seed;
@@ -923,11 +927,7 @@ module tb_fetch;
       end
 
       // vector packet, then thread 0 goes on behind it
-      waited = 0;
-      while (!vec_ready && waited < 50) begin
-        step();
-        waited++;
-      end
+      step_until_vec_ready();
       inject.vec = 1'b1;
       inject.tid = 2'd0;
       step();
@@ -959,11 +959,7 @@ module tb_fetch;
       // after a change, never in the second.
       for (int k = 0; k < 2; k++) begin
         logic [31:0] want;
-        waited = 0;
-        while (!vec_ready && waited < 50) begin
-          step();
-          waited++;
-        end
+        step_until_vec_ready();
         if (k == 0) evb[0] = 32'h800;
         else sched_cfg.resv_tid = 2'd1;
         want = k == 0 ? 32'h860 : 32'ha60;
@@ -973,11 +969,7 @@ module tb_fetch;
           errors++;
           $display("FAIL inject vector buffer ready two cycles after a change");
         end
-        waited = 0;
-        while (!vec_ready && waited < 50) begin
-          step();
-          waited++;
-        end
+        step_until_vec_ready();
         if (vec_pc !== want || !vec_ready) begin
           errors++;
           $display("FAIL inject vector buffer at %h, expected %h", vec_pc, want);
