@@ -297,6 +297,20 @@ module tb_fetch;
     return b;
   endfunction
 
+  // one-word loop packet of a random level, its start up to 24 words back
+  function automatic logic [31:0] loop_word(logic reg_count, int unsigned max_count);
+    return {
+      2'b10,
+      2'b00,
+      2'b10,
+      4'd5,
+      1'($urandom),
+      reg_count,
+      10'(-$urandom_range(24)),
+      10'($urandom_range(max_count))
+    };
+  endfunction
+
   task automatic gen_image();
     int a;
     int n;
@@ -306,28 +320,10 @@ module tb_fetch;
       starts.push_back(32'(4 * a));
       r = $urandom_range(99);
       if (r < 4) begin
-        mem[a] = {
-          2'b10,
-          2'b00,
-          2'b10,
-          4'd5,
-          1'($urandom),
-          1'b0,
-          10'(-$urandom_range(24)),
-          10'($urandom_range(5))
-        };
+        mem[a] = loop_word(1'b0, 5);
         a += 1;
       end else if (r < 6) begin
-        mem[a] = {
-          2'b10,
-          2'b00,
-          2'b10,
-          4'd5,
-          1'($urandom),
-          1'b1,
-          10'(-$urandom_range(24)),
-          10'($urandom_range(31))
-        };
+        mem[a] = loop_word(1'b1, 31);
         a += 1;
       end else if (r < 9) begin
         mem[a]   = {2'b01, body()};
@@ -507,6 +503,10 @@ module tb_fetch;
     #1;
     pop_exp_on = 1'b0;
     cycle++;
+  endtask
+
+  task automatic step_until_vec_ready();
+    for (int waited = 0; !vec_ready && waited < 50; waited++) step();
   endtask
 
   initial begin
@@ -927,11 +927,7 @@ module tb_fetch;
       end
 
       // vector packet, then thread 0 goes on behind it
-      waited = 0;
-      while (!vec_ready && waited < 50) begin
-        step();
-        waited++;
-      end
+      step_until_vec_ready();
       inject.vec = 1'b1;
       inject.tid = 2'd0;
       step();
@@ -963,11 +959,7 @@ module tb_fetch;
       // after a change, never in the second.
       for (int k = 0; k < 2; k++) begin
         logic [31:0] want;
-        waited = 0;
-        while (!vec_ready && waited < 50) begin
-          step();
-          waited++;
-        end
+        step_until_vec_ready();
         if (k == 0) evb[0] = 32'h800;
         else sched_cfg.resv_tid = 2'd1;
         want = k == 0 ? 32'h860 : 32'ha60;
@@ -977,11 +969,7 @@ module tb_fetch;
           errors++;
           $display("FAIL inject vector buffer ready two cycles after a change");
         end
-        waited = 0;
-        while (!vec_ready && waited < 50) begin
-          step();
-          waited++;
-        end
+        step_until_vec_ready();
         if (vec_pc !== want || !vec_ready) begin
           errors++;
           $display("FAIL inject vector buffer at %h, expected %h", vec_pc, want);
