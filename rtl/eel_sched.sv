@@ -426,6 +426,9 @@ module eel_sched
   // vector buffer. The count is dropped when the request, IE or the
   // configuration changes, or the buffer was not ready. An entry clears IE in
   // its W, so the count goes on from its decision until the handler issues.
+  // A request that went away while its micro-op was in flight is not owed an
+  // entry once that micro-op is removed without one. The count then restarts
+  // from the arrival of the request now seen, which may be another line.
   localparam int unsigned IrqBudget = 10;
 
   logic       irq_timing_q;
@@ -435,6 +438,9 @@ module eel_sched
   logic       irq_entered;
   logic       irq_entered_q;
   logic       irq_seen_q;
+  logic       irq_lapsed_q;
+  logic       irq_dropped;
+  logic [3:0] irq_age_q;
   tid_t       resv;
   sched_cfg_t irq_cfg_q;
 
@@ -445,6 +451,8 @@ module eel_sched
   assign irq_done = issue && sel_tid == resv && vec_sel[resv];
   assign irq_entered = wdec_i.valid && wdec_i.exc && wdec_i.cause[7] && wdec_i.tid == resv &&
                        irq_seen_q;
+  assign irq_dropped = irq_lapsed_q && !irq_live[resv] && !vec_owed[resv] && !irq_entered &&
+                       !irq_entered_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -453,9 +461,25 @@ module eel_sched
       irq_cfg_q     <= '0;
       irq_entered_q <= 1'b0;
       irq_seen_q    <= 1'b0;
+      irq_lapsed_q  <= 1'b0;
+      irq_age_q     <= 4'd1;
     end else begin
       irq_cfg_q  <= sched_cfg_i;
       irq_seen_q <= irq_seen;
+
+      // age of the request now seen
+      if (!irq_seen) begin
+        irq_age_q <= 4'd1;
+      end else if (irq_age_q != 4'hF) begin
+        irq_age_q <= irq_age_q + 4'd1;
+      end
+
+      if (!irq_timing_q || irq_dropped) begin
+        irq_lapsed_q <= 1'b0;
+      end else if (!irq_seen) begin
+        irq_lapsed_q <= 1'b1;
+      end
+
       if (irq_done || state[resv] != TS_RUNNING || halt[resv] || !irq_timing_q) begin
         irq_entered_q <= 1'b0;
       end else if (irq_entered) begin
@@ -464,6 +488,9 @@ module eel_sched
       if (!irq_timing_q) begin
         irq_timing_q <= irq_seen && vec_ready && !irq_live[resv] && irq_cfg_q == sched_cfg_i;
         irq_wait_q   <= 4'd1;
+      end else if (irq_dropped) begin
+        irq_timing_q <= irq_seen && vec_ready && irq_cfg_q == sched_cfg_i && !halt[resv];
+        irq_wait_q   <= irq_age_q;
       end else if (irq_done ||
                    !(irq_seen || irq_live[resv] || vec_owed[resv] || irq_entered ||
                      irq_entered_q) ||
