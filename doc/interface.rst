@@ -449,6 +449,13 @@ bound assumes that the packet at the vector neither ends nor sets up a
 hardware loop and that EVB and the reservation have not changed in the last
 ten cycles. Other threads fetch the vector after the entry.
 
+A line that drops before its entry is made is owed no entry. The entry is made
+in W, by the entry micro-op or by a packet that would park, so a short pulse
+can be missed. A line that drops after the micro-op was sent is still taken
+unless an older packet faults or parks.
+When a line is dropped in this way, the bound holds from the rise of the line
+that is taken next.
+
 Thread registers
 ~~~~~~~~~~~~~~~~
 

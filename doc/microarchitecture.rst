@@ -1016,7 +1016,21 @@ their own turns.
 The worst case is therefore 12 cycles, which meets the 12-cycle target with no
 margin. Without the hold, a first pass of thread 1 at cycle 2 (p = 5) would
 move the handler to cycle 13. ``IrqLatency`` in ``eel_sched`` checks the
-12-cycle bound.
+12-cycle bound from the arrival of the request in cycle 2.
+
+A request can go away while its micro-op is in flight, and an older packet
+that parks then removes the micro-op without an entry. The line is owed no
+entry, so ``IrqLatency`` restarts its count from the arrival of the request
+seen after the micro-op is gone, which is usually another line of the thread.
+A request that stays valid, or a micro-op that reaches W, keeps the count
+going from the first arrival.
+
+A wait of the reserved thread issued in cycle 1 is not covered by the table.
+The micro-op is not sent while the wait is in flight, and the thread only
+leaves WAITING two cycles after the decision of the wait is seen. With the
+wait in the own turn p-4, the micro-op is sent at p+4 and the handler issues
+at p+8, which is cycle 13 for p = 5. This misses the bound by one cycle and is
+listed as a known issue.
 
 A taken branch of the reserved thread issued before cycle 2 redirects fetch
 from E1, and its redirect is seen in its E2. The redirect port of
