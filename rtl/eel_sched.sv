@@ -82,6 +82,7 @@ module eel_sched
   thread_vec_t                    in_e2;
   thread_vec_t                    in_flight;
   thread_vec_t                    wait_hold;
+  thread_vec_t                    entry_wait;
   thread_vec_t                    write_due;
   thread_vec_t                    woken;
   thread_vec_t                    hold;
@@ -106,6 +107,8 @@ module eel_sched
   tid_t                           write_tid;
 
   // thread control
+  wdec_t                          thread_dec;
+  thread_vec_t                    wait_done_q;
   thread_state_e [MaxThreads-1:0] state;
   thread_vec_t                    halt;
   thread_vec_t                    step;
@@ -154,23 +157,68 @@ module eel_sched
 
   // occupancy per thread
   // The decided packet still counts as in flight and as a pending wait
-  // until its outcome is seen.
+  // until its outcome is seen. A wait of the reserved thread holds back its
+  // entry micro-op only in the cycle its decision is seen, because a wait
+  // issued in the cycle after the line rises would otherwise put the handler
+  // one cycle past the latency bound. The reservation of the last cycle is
+  // used to keep the configuration port off this path. A thread that has
+  // just lost its reservation may then send the micro-op behind a wait as
+  // well, which is harmless because the entry finishes the wait.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
-      decided[t]   = dec_valid_q && dec_tid_q == tid_t'(t);
-      in_r[t]      = valid_q[StR] && tid_q[StR] == tid_t'(t);
-      in_e1[t]     = valid_q[StE1] && tid_q[StE1] == tid_t'(t);
-      in_e2[t]     = valid_q[StE2] && tid_q[StE2] == tid_t'(t);
-      in_flight[t] = decided[t];
-      wait_hold[t] = decided[t] && dec_wait_q;
-      write_due[t] = 1'b0;
+      logic reserved;
+
+      reserved      = resv_en_q && resv_tid_q == tid_t'(t);
+      decided[t]    = dec_valid_q && dec_tid_q == tid_t'(t);
+      in_r[t]       = valid_q[StR] && tid_q[StR] == tid_t'(t);
+      in_e1[t]      = valid_q[StE1] && tid_q[StE1] == tid_t'(t);
+      in_e2[t]      = valid_q[StE2] && tid_q[StE2] == tid_t'(t);
+      in_flight[t]  = decided[t];
+      wait_hold[t]  = decided[t] && dec_wait_q;
+      entry_wait[t] = decided[t] && dec_wait_q;
+      write_due[t]  = 1'b0;
       for (int s = 0; s < NumStages; s++) begin
         if (valid_q[s] && tid_q[s] == tid_t'(t)) begin
           in_flight[t] = 1'b1;
           wait_hold[t] |= wait_q[s];
+          entry_wait[t] |= wait_q[s] && !reserved;
           if (s <= StE3) begin
             write_due[t] |= first_q[s];
           end
+        end
+      end
+    end
+  end
+
+  // wait finished by an entry
+  // A committed wait with an entry micro-op of its thread behind it leaves
+  // the thread RUNNING, and the entry saves the packet after the wait in ELR,
+  // as if the request had woken the thread at once. The micro-op is
+  // cancelled only if an older packet cleared IE, which needs packets issued
+  // under an earlier reservation. Its decision is then passed on as the
+  // committed wait, so that the thread still waits.
+  always_comb begin
+    thread_dec         = wdec_i;
+    thread_dec.is_wait = wdec_i.is_wait && !irq_live[wdec_i.tid];
+    if (wdec_i.valid && wdec_i.exc && wdec_i.cause == CauseIrqCancel &&
+        wait_done_q[wdec_i.tid]) begin
+      thread_dec.exc     = 1'b0;
+      thread_dec.commit  = 1'b1;
+      thread_dec.is_wait = 1'b1;
+    end
+  end
+
+  // The record lasts until the micro-op has left W, whose decision is seen
+  // in the cycle after.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_done_q <= '0;
+    end else begin
+      for (int t = 0; t < MaxThreads; t++) begin
+        if (wdec_i.valid && wdec_i.tid == tid_t'(t) && wdec_i.is_wait && irq_live[t]) begin
+          wait_done_q[t] <= 1'b1;
+        end else if (!irq_live[t]) begin
+          wait_done_q[t] <= 1'b0;
         end
       end
     end
@@ -250,7 +298,7 @@ module eel_sched
   ) u_thread (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .wdec_i       (wdec_i),
+    .wdec_i       (thread_dec),
     .dec_first_i  (dec_first_q),
     .wake_dec_i   (wake_dec_q),
     .wake_i       (wake_i),
@@ -291,7 +339,7 @@ module eel_sched
     .stage_mwr_i  (mwr_q),
     .decided_i    (decided & {MaxThreads{dec_plain_q}}),
     .write_due_i  (write_due),
-    .wait_hold_i  (wait_hold),
+    .wait_hold_i  (entry_wait),
     .wdec_kill_i  (wdec_kill),
     .head_cr_rd_i (head_cr_rd),
     .write_slot_i (write_slot),
