@@ -103,6 +103,11 @@ the thread's own turn issues.
 In simulation, ``eel_sched`` checks the same rules with ``ResvBound``,
 ``ResvEligibleIssues``, ``ResvNotForeignTurn`` and ``ResvTurnKept``.
 
+The same proof asserts the thread state after a committed wait, other than
+on the first pass of a memop. In the next cycle the thread is not RUNNING
+when no entry micro-op of it was in the shadow stages with the decision, and
+it is RUNNING when one was, because the entry then finishes the wait.
+
 Scoreboard
 ----------
 
@@ -262,6 +267,11 @@ Every planted fault below makes its proof fail.
      - the vector buffer's ready bit is used after a change of the reserved
        thread
      - a vector grant under a reservation changed since the last cycle
+   * - ``sched_resv``
+     - ``eel_sched.sv``
+     - a committed wait moves the thread to WAITING with an entry micro-op
+       behind it
+     - a thread not RUNNING after a wait with an entry micro-op in flight
    * - ``sched_scoreboard``
      - ``eel_sched_issue.sv``
      - the E2 stage is left out of the hazard check

@@ -204,7 +204,9 @@ held turn.
 Thread states are HALTED, RUNNING, WAITING and PARKED. ``wdec_q_o.park`` parks
 the thread in W+1, and its wake, recorded for that packet from the cycle its
 requests left in E2, makes it RUNNING again. A younger packet's request never
-clears that record. A committed ``is_wait`` packet moves the thread to WAITING.
+clears that record. A committed ``is_wait`` packet moves the thread to WAITING,
+unless an entry micro-op of the thread is already behind it (Interrupts and
+debug access).
 
 S-stage partition
 ~~~~~~~~~~~~~~~~~
@@ -865,11 +867,13 @@ packets. The micro-op takes a turn of any thread but the reserved one, and
 the reserved thread sends it only in its own turn or the turn after. The turn
 after is used only when the thread issued no packet of its own in its own turn
 (a write pass does not count). It waits while a memop first pass still owes
-its write micro-op. A debug micro-op does
-not take the turn after the reserved thread's turn while the reserved
-micro-op is due, and waits for a later turn of its thread. A parked thread, or
-a woken thread whose replay has not issued, is abandoned with ``abandon_o``
-when the micro-op is sent.
+its write micro-op, and while a wait of the thread is in flight. The reserved
+thread's micro-op is held by a wait only in the cycle in which the wait's
+decision is seen, and otherwise follows the wait down the pipe. A debug
+micro-op does not take the turn after the reserved thread's turn while the
+reserved micro-op is due, and waits for a later turn of its thread. A parked
+thread, or a woken thread whose replay has not issued, is abandoned with
+``abandon_o`` when the micro-op is sent.
 
 ``eel_flow`` takes the entry when the micro-op reaches W, unless STATUS.IE is
 clear by then, and writes the trace record of the interrupt in that W slot.
@@ -1025,12 +1029,27 @@ seen after the micro-op is gone, which is usually another line of the thread.
 A request that stays valid, or a micro-op that reaches W, keeps the count
 going from the first arrival.
 
-A wait of the reserved thread issued in cycle 1 is not covered by the table.
-The micro-op is not sent while the wait is in flight, and the thread only
-leaves WAITING two cycles after the decision of the wait is seen. With the
-wait in the own turn p-4, the micro-op is sent at p+4 and the handler issues
-at p+8, which is cycle 13 for p = 5. This misses the bound by one cycle and is
-listed as a known issue.
+A wait of the reserved thread issued in the own turn p-4 is in E3 at p and in
+W at p+1, and the micro-op is sent behind it at p. The wait's decision, seen
+at p+2, finds the micro-op in E1, so the thread stays RUNNING and never
+becomes WAITING. The entry saves the packet after the wait in ELR, which is
+what a request that wakes a waiting thread with IE set gives, and the
+handler packet issues at p+4 as in the table. Were the micro-op held until
+the thread had become WAITING and been woken, it would be sent at p+4 and the
+handler would issue at p+8, cycle 13 for p = 5. The micro-op behind a wait is
+cancelled only if an older packet clears IE, which a wait packet cannot do
+because it holds no other flow instruction. Packets issued under an earlier
+reservation can still be in flight, so ``eel_sched`` passes such a cancel on
+to the thread state as the committed wait, and the thread becomes WAITING.
+
+A wait in a packet with a memop ends at the W of the write micro-op. With the
+packet issued at p-4, the write micro-op takes turn p and passes W at p+5, and
+the entry micro-op follows it at p+1. The handler packet can issue only after
+the wait's decision at p+6, so the micro-op takes the entry in its W at p+6
+without a handler packet, and the handler packet issues from the buffer at
+p+8. For p = 5, a packet of a memop and a wait issued in the cycle after the
+line rises, this is cycle 13. It misses the bound by one cycle and is listed
+as a known issue.
 
 A taken branch of the reserved thread issued before cycle 2 redirects fetch
 from E1, and its redirect is seen in its E2. The redirect port of

@@ -492,6 +492,37 @@ module eel_sched_fv
       assert (!(resv_en_q && turn_q == resv_q && entry.valid) || entry.tid == resv_q);
     end
   end
+
+  // a committed wait stops its thread, unless an entry micro-op follows it
+  logic [MaxThreads-1:0] waited;
+  logic [MaxThreads-1:0] wait_stop_q;
+  logic [MaxThreads-1:0] wait_entry_q;
+
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      waited[t] = wdec_i.valid && wdec_i.tid == tid_t'(t) && wdec_i.commit && wdec_i.is_wait &&
+                  !decided_q.first;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      wait_stop_q  <= '0;
+      wait_entry_q <= '0;
+    end else begin
+      wait_stop_q  <= waited & ~irq_in_flight;
+      wait_entry_q <= waited & irq_in_flight;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int t = 0; t < MaxThreads; t++) begin
+        assert (!wait_stop_q[t] || state[t] != TS_RUNNING);
+        assert (!wait_entry_q[t] || state[t] == TS_RUNNING);
+      end
+    end
+  end
 `endif
 
 endmodule
