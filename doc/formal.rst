@@ -106,7 +106,9 @@ In simulation, ``eel_sched`` checks the same rules with ``ResvBound``,
 The same proof asserts the thread state after a committed wait, other than
 on the first pass of a memop. In the next cycle the thread is not RUNNING
 when no entry micro-op of it was in the shadow stages with the decision, and
-it is RUNNING when one was, because the entry then finishes the wait.
+it is RUNNING when one was, because the entry then finishes the wait. If that
+micro-op is then cancelled, the thread is not RUNNING in the cycle after the
+cancel is seen.
 
 Scoreboard
 ----------

@@ -494,9 +494,12 @@ module eel_sched_fv
   end
 
   // a committed wait stops its thread, unless an entry micro-op follows it
+  // and takes the entry
   logic [MaxThreads-1:0] waited;
   logic [MaxThreads-1:0] wait_stop_q;
   logic [MaxThreads-1:0] wait_entry_q;
+  logic [MaxThreads-1:0] wait_behind_q;
+  logic [MaxThreads-1:0] wait_cancel_q;
 
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
@@ -507,11 +510,22 @@ module eel_sched_fv
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      wait_stop_q  <= '0;
-      wait_entry_q <= '0;
+      wait_stop_q   <= '0;
+      wait_entry_q  <= '0;
+      wait_behind_q <= '0;
+      wait_cancel_q <= '0;
     end else begin
       wait_stop_q  <= waited & ~irq_in_flight;
       wait_entry_q <= waited & irq_in_flight;
+      for (int t = 0; t < MaxThreads; t++) begin
+        if (waited[t] && irq_in_flight[t]) begin
+          wait_behind_q[t] <= 1'b1;
+        end else if (!irq_in_flight[t]) begin
+          wait_behind_q[t] <= 1'b0;
+        end
+        wait_cancel_q[t] <= wdec_i.valid && wdec_i.tid == tid_t'(t) && wdec_i.exc &&
+                            wdec_i.cause == CauseIrqCancel && decided_q.irq && wait_behind_q[t];
+      end
     end
   end
 
@@ -520,6 +534,7 @@ module eel_sched_fv
       for (int t = 0; t < MaxThreads; t++) begin
         assert (!wait_stop_q[t] || state[t] != TS_RUNNING);
         assert (!wait_entry_q[t] || state[t] == TS_RUNNING);
+        assert (!wait_cancel_q[t] || state[t] != TS_RUNNING);
       end
     end
   end
