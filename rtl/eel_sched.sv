@@ -157,13 +157,12 @@ module eel_sched
 
   // occupancy per thread
   // The decided packet still counts as in flight and as a pending wait
-  // until its outcome is seen. A wait of the reserved thread holds back its
-  // entry micro-op only in the cycle its decision is seen, because a wait
-  // issued in the cycle after the line rises would otherwise put the handler
-  // one cycle past the latency bound. The reservation of the last cycle is
-  // used to keep the configuration port off this path. A thread that has
-  // just lost its reservation may then send the micro-op behind a wait as
-  // well, which is harmless because the entry finishes the wait.
+  // until its outcome is seen. The reserved thread's entry micro-op may follow
+  // a wait, which keeps the handler of a line that rises just after the wait
+  // within the latency bound, and is held only in the wait's decision cycle.
+  // The reservation of the last cycle keeps the configuration port off this
+  // path. It is safe for a thread whose reservation has just ended, because
+  // the entry finishes the wait.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
       logic reserved;
