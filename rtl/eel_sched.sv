@@ -83,6 +83,8 @@ module eel_sched
   thread_vec_t                    in_flight;
   thread_vec_t                    wait_hold;
   thread_vec_t                    entry_wait;
+  thread_vec_t                    entry_wait_q;
+  thread_vec_t                    entry_wait_d;
   thread_vec_t                    write_due;
   thread_vec_t                    woken;
   thread_vec_t                    hold;
@@ -157,35 +159,55 @@ module eel_sched
 
   // occupancy per thread
   // The decided packet still counts as in flight and as a pending wait
-  // until its outcome is seen. The reserved thread's entry micro-op may follow
-  // a wait, which keeps the handler of a line that rises just after the wait
-  // within the latency bound, and is held only in the wait's decision cycle.
-  // The reservation of the last cycle keeps the configuration port off this
-  // path. It is safe for a thread whose reservation has just ended, because
-  // the entry finishes the wait.
+  // until its outcome is seen.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
-      logic reserved;
-
-      reserved      = resv_en_q && resv_tid_q == tid_t'(t);
-      decided[t]    = dec_valid_q && dec_tid_q == tid_t'(t);
-      in_r[t]       = valid_q[StR] && tid_q[StR] == tid_t'(t);
-      in_e1[t]      = valid_q[StE1] && tid_q[StE1] == tid_t'(t);
-      in_e2[t]      = valid_q[StE2] && tid_q[StE2] == tid_t'(t);
-      in_flight[t]  = decided[t];
-      wait_hold[t]  = decided[t] && dec_wait_q;
-      entry_wait[t] = decided[t] && dec_wait_q;
-      write_due[t]  = 1'b0;
+      decided[t]   = dec_valid_q && dec_tid_q == tid_t'(t);
+      in_r[t]      = valid_q[StR] && tid_q[StR] == tid_t'(t);
+      in_e1[t]     = valid_q[StE1] && tid_q[StE1] == tid_t'(t);
+      in_e2[t]     = valid_q[StE2] && tid_q[StE2] == tid_t'(t);
+      in_flight[t] = decided[t];
+      wait_hold[t] = decided[t] && dec_wait_q;
+      write_due[t] = 1'b0;
       for (int s = 0; s < NumStages; s++) begin
         if (valid_q[s] && tid_q[s] == tid_t'(t)) begin
           in_flight[t] = 1'b1;
           wait_hold[t] |= wait_q[s];
-          entry_wait[t] |= wait_q[s] && !reserved;
           if (s <= StE3) begin
             write_due[t] |= first_q[s];
           end
         end
       end
+    end
+  end
+
+  // entry hold of a wait
+  // The reserved thread's entry micro-op may follow a wait, which keeps the
+  // handler of a line that rises just after the wait within the latency
+  // bound, and is held only in the wait's decision cycle. The hold is
+  // registered from the stages of the last cycle, apart from a wait just
+  // issued into R, to keep it off the grant path. A thread whose reservation
+  // has just ended is safe with it, because the entry finishes the wait.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      logic reserved;
+      logic reserved_next;
+
+      reserved        = resv_en_q && resv_tid_q == tid_t'(t);
+      reserved_next   = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t);
+      entry_wait_d[t] = live[StW] && tid_q[StW] == tid_t'(t) && wait_q[StW];
+      for (int s = StR; s < StW; s++) begin
+        entry_wait_d[t] |= live[s] && tid_q[s] == tid_t'(t) && wait_q[s] && !reserved_next;
+      end
+      entry_wait[t] = entry_wait_q[t] || (in_r[t] && wait_q[StR] && !reserved);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_wait_q <= '0;
+    end else begin
+      entry_wait_q <= entry_wait_d;
     end
   end
 
