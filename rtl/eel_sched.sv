@@ -274,6 +274,10 @@ module eel_sched
   end
 
   // holds other than the hazards and the memop hold
+  // The control-register read hold of an entry counts only for the vector
+  // packet, because an entry in flight holds a queue head anyway. It takes
+  // the vector summary, so the select of the head summaries stays off the
+  // issue hold.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
       hold[t] = state[t] != TS_RUNNING ||
@@ -285,7 +289,7 @@ module eel_sched
                 irq_hold[t] ||
                 write_due[t] ||
                 (step[t] && in_flight[t]);
-      head_cr_rd[t] = head_sum[t].cr_rd;
+      head_cr_rd[t] = vec_sum_i.cr_rd;
     end
   end
 
