@@ -82,6 +82,9 @@ module eel_sched
   thread_vec_t                    in_e2;
   thread_vec_t                    in_flight;
   thread_vec_t                    wait_hold;
+  thread_vec_t                    entry_wait;
+  thread_vec_t                    entry_wait_q;
+  thread_vec_t                    entry_wait_d;
   thread_vec_t                    write_due;
   thread_vec_t                    woken;
   thread_vec_t                    hold;
@@ -106,6 +109,8 @@ module eel_sched
   tid_t                           write_tid;
 
   // thread control
+  wdec_t                          thread_dec;
+  thread_vec_t                    wait_done_q;
   thread_state_e [MaxThreads-1:0] state;
   thread_vec_t                    halt;
   thread_vec_t                    step;
@@ -176,6 +181,70 @@ module eel_sched
     end
   end
 
+  // entry hold of a wait
+  // The reserved thread's entry micro-op may follow a wait, which keeps the
+  // handler of a line that rises just after the wait within the latency
+  // bound, and is held only in the wait's decision cycle. The hold is
+  // registered from the stages of the last cycle, apart from a wait just
+  // issued into R, to keep it off the grant path. A thread whose reservation
+  // has just ended is safe with it, because the entry finishes the wait.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      logic reserved;
+      logic reserved_next;
+
+      reserved        = resv_en_q && resv_tid_q == tid_t'(t);
+      reserved_next   = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t);
+      entry_wait_d[t] = live[StW] && tid_q[StW] == tid_t'(t) && wait_q[StW];
+      for (int s = StR; s < StW; s++) begin
+        entry_wait_d[t] |= live[s] && tid_q[s] == tid_t'(t) && wait_q[s] && !reserved_next;
+      end
+      entry_wait[t] = entry_wait_q[t] || (in_r[t] && wait_q[StR] && !reserved);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_wait_q <= '0;
+    end else begin
+      entry_wait_q <= entry_wait_d;
+    end
+  end
+
+  // wait finished by an entry
+  // A committed wait with an entry micro-op of its thread behind it leaves
+  // the thread RUNNING, and the entry saves the packet after the wait in ELR,
+  // as if the request had woken the thread at once. The micro-op is
+  // cancelled only if an older packet cleared IE, which needs packets issued
+  // under an earlier reservation. Its decision is then passed on as the
+  // committed wait, so that the thread still waits.
+  always_comb begin
+    thread_dec         = wdec_i;
+    thread_dec.is_wait = wdec_i.is_wait && !irq_live[wdec_i.tid];
+    if (wdec_i.valid && wdec_i.exc && wdec_i.cause == CauseIrqCancel &&
+        wait_done_q[wdec_i.tid]) begin
+      thread_dec.exc     = 1'b0;
+      thread_dec.commit  = 1'b1;
+      thread_dec.is_wait = 1'b1;
+    end
+  end
+
+  // The record lasts until the micro-op has left W, whose decision is seen
+  // in the cycle after.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_done_q <= '0;
+    end else begin
+      for (int t = 0; t < MaxThreads; t++) begin
+        if (wdec_i.valid && wdec_i.tid == tid_t'(t) && wdec_i.is_wait && irq_live[t]) begin
+          wait_done_q[t] <= 1'b1;
+        end else if (!irq_live[t]) begin
+          wait_done_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // woken as the memop hold sees it
   // A thread counts as woken from the cycle its wake is recorded for a packet
   // in E3, W or the cycle after W, before the park is seen, until it
@@ -205,6 +274,10 @@ module eel_sched
   end
 
   // holds other than the hazards and the memop hold
+  // The control-register read hold of an entry counts only for the vector
+  // packet, because an entry in flight holds a queue head anyway. It takes
+  // the vector summary, so the select of the head summaries stays off the
+  // issue hold.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
       hold[t] = state[t] != TS_RUNNING ||
@@ -216,7 +289,7 @@ module eel_sched
                 irq_hold[t] ||
                 write_due[t] ||
                 (step[t] && in_flight[t]);
-      head_cr_rd[t] = head_sum[t].cr_rd;
+      head_cr_rd[t] = vec_sum_i.cr_rd;
     end
   end
 
@@ -250,7 +323,7 @@ module eel_sched
   ) u_thread (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .wdec_i       (wdec_i),
+    .wdec_i       (thread_dec),
     .dec_first_i  (dec_first_q),
     .wake_dec_i   (wake_dec_q),
     .wake_i       (wake_i),
@@ -291,7 +364,7 @@ module eel_sched
     .stage_mwr_i  (mwr_q),
     .decided_i    (decided & {MaxThreads{dec_plain_q}}),
     .write_due_i  (write_due),
-    .wait_hold_i  (wait_hold),
+    .wait_hold_i  (entry_wait),
     .wdec_kill_i  (wdec_kill),
     .head_cr_rd_i (head_cr_rd),
     .write_slot_i (write_slot),
@@ -426,6 +499,9 @@ module eel_sched
   // vector buffer. The count is dropped when the request, IE or the
   // configuration changes, or the buffer was not ready. An entry clears IE in
   // its W, so the count goes on from its decision until the handler issues.
+  // A request that went away while its micro-op was in flight is not owed an
+  // entry once that micro-op is removed without one. The count then restarts
+  // from the arrival of the request now seen, which may be another line.
   localparam int unsigned IrqBudget = 10;
 
   logic       irq_timing_q;
@@ -435,6 +511,9 @@ module eel_sched
   logic       irq_entered;
   logic       irq_entered_q;
   logic       irq_seen_q;
+  logic       irq_lapsed_q;
+  logic       irq_dropped;
+  logic [3:0] irq_age_q;
   tid_t       resv;
   sched_cfg_t irq_cfg_q;
 
@@ -445,6 +524,8 @@ module eel_sched
   assign irq_done = issue && sel_tid == resv && vec_sel[resv];
   assign irq_entered = wdec_i.valid && wdec_i.exc && wdec_i.cause[7] && wdec_i.tid == resv &&
                        irq_seen_q;
+  assign irq_dropped = irq_lapsed_q && !irq_live[resv] && !vec_owed[resv] && !irq_entered &&
+                       !irq_entered_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -453,9 +534,25 @@ module eel_sched
       irq_cfg_q     <= '0;
       irq_entered_q <= 1'b0;
       irq_seen_q    <= 1'b0;
+      irq_lapsed_q  <= 1'b0;
+      irq_age_q     <= 4'd1;
     end else begin
       irq_cfg_q  <= sched_cfg_i;
       irq_seen_q <= irq_seen;
+
+      // age of the request now seen
+      if (!irq_seen) begin
+        irq_age_q <= 4'd1;
+      end else if (irq_age_q != 4'hF) begin
+        irq_age_q <= irq_age_q + 4'd1;
+      end
+
+      if (!irq_timing_q || irq_dropped) begin
+        irq_lapsed_q <= 1'b0;
+      end else if (!irq_seen) begin
+        irq_lapsed_q <= 1'b1;
+      end
+
       if (irq_done || state[resv] != TS_RUNNING || halt[resv] || !irq_timing_q) begin
         irq_entered_q <= 1'b0;
       end else if (irq_entered) begin
@@ -464,6 +561,9 @@ module eel_sched
       if (!irq_timing_q) begin
         irq_timing_q <= irq_seen && vec_ready && !irq_live[resv] && irq_cfg_q == sched_cfg_i;
         irq_wait_q   <= 4'd1;
+      end else if (irq_dropped) begin
+        irq_timing_q <= irq_seen && vec_ready && irq_cfg_q == sched_cfg_i && !halt[resv];
+        irq_wait_q   <= irq_age_q;
       end else if (irq_done ||
                    !(irq_seen || irq_live[resv] || vec_owed[resv] || irq_entered ||
                      irq_entered_q) ||
