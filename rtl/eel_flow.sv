@@ -157,13 +157,16 @@ module eel_flow
   logic [31:0] e1_rt;
   loop_regs_t  e1_run;
 
+  // A debug micro-op is not fetched, so no redirect removes or dooms it. Its
+  // thread is halted with nothing older in flight, and the owed redirect of
+  // that thread's last branch can still be waiting for the port.
   assign e1_tid = pipe_i[StE1].tid;
   assign e1_live = pipe_i[StE1].valid &&
-                   !(redirect_o.valid && redirect_o.tid == e1_tid);
+                   !(redirect_o.valid && redirect_o.tid == e1_tid && !e1_pkt_q.dbg);
   // The write micro-op follows a lock that is already taken, so an owed
   // redirect never dooms it. Neither does it doom an entry micro-op, which
   // drops the owed redirect here because its own W decides where fetch goes.
-  assign e1_doomed = owed_q[e1_tid] && !e1_pkt_q.mwr && !e1_pkt_q.irq;
+  assign e1_doomed = owed_q[e1_tid] && !e1_pkt_q.mwr && !e1_pkt_q.irq && !e1_pkt_q.dbg;
   assign e1_fault_pkt = e1_pkt_q.fetch_err || e1_pkt_q.illegal || e1_pkt_q.is_trap;
   assign e1_act = e1_live && !e1_doomed && !e1_fault_pkt && !e1_pkt_q.mwr && !e1_pkt_q.irq;
   assign e1_fs = e1_pkt_q.flow_slot;
@@ -620,6 +623,8 @@ module eel_flow
   `EEL_ASSERT(LoopUpdFlow, !loop_upd_o.valid || pipe_i[StE2].valid)
   `EEL_ASSERT(FlowResSlot, !flow_res_o.valid || flow_res_o.slot == flow_res_q.slot)
   `EEL_ASSERT(WKillEndsOwed, !(w_redirect && owed_d[w_tid]))
+  // eel_ctl holds the control port until the answer, so a debug micro-op in W must commit
+  `EEL_ASSERT(DebugCommits, !(pipe_i[StW].valid && w_q.dbg) || dbg_commit)
   `EEL_ASSERT(CmpjUnconditional, !(pipe_i[StE1].valid && e1_cond_q.cmpj) ||
                                  !e1_cond_q.cond[e1_fs].en)
   `EEL_ASSERT(NewOneLevel, !(pipe_i[StE1].valid && !e1_pkt_q.illegal) ||

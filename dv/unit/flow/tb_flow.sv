@@ -106,7 +106,8 @@ module tb_flow
 
   // pipeline with the removal rules of the scheduler
   // A park or exception removes the thread's packets in every stage one cycle
-  // after W, from the registered decision.
+  // after W, from the registered decision. A redirect spares a debug
+  // micro-op, which is also granted in a redirect cycle.
 
   entry_t issue_q[$];
   entry_t stage[NumStages];
@@ -117,13 +118,17 @@ module tb_flow
     return redirect.valid && redirect.tid == tid;
   endfunction
 
+  function automatic logic redirect_removes(entry_t e);
+    return redirect_kills(e.tid) && !e.pkt.header.dbg;
+  endfunction
+
   function automatic logic wdec_kills(tid_t tid);
     return wdec_q.valid && (wdec_q.park || wdec_q.exc) && wdec_q.tid == tid;
   endfunction
 
   always_comb begin
     for (int s = 0; s < NumStages; s++) begin
-      pipe[s].valid = stage_valid[s] && !(s <= StE1 && redirect_kills(stage[s].tid)) &&
+      pipe[s].valid = stage_valid[s] && !(s <= StE1 && redirect_removes(stage[s])) &&
                       !wdec_kills(stage[s].tid);
       pipe[s].tid = stage[s].tid;
     end
@@ -152,7 +157,7 @@ module tb_flow
         stage[StR] <= next;
       end else if (issue_q.size() > 0) begin
         next = issue_q.pop_front();
-        issue = !next.bubble && !redirect_kills(next.tid) && !wdec_kills(next.tid);
+        issue = !next.bubble && !redirect_removes(next) && !wdec_kills(next.tid);
         stage[StR] <= next;
       end
       stage_valid[StR] <= issue;
@@ -463,6 +468,7 @@ module tb_flow
   string wdec_log[$];
   string e1_log[$];
   string res_log[$];
+  string dbg_log[$];
 
   function automatic string cr_name(cr_num_e num);
     case (num)
@@ -543,6 +549,7 @@ module tb_flow
                                     loop_upd.sa, loop_upd.lc));
       end
       if (sched_wr_valid) res_log.push_back($sformatf("sched %08x", sched_wr_data));
+      if (dbg_rsp.valid) dbg_log.push_back($sformatf("t%0d %08x", pipe[StW].tid, dbg_rsp.data));
     end
   end
 
@@ -579,6 +586,23 @@ module tb_flow
     entry_t e;
     e = packet(tid, pc);
     e.from_vector = 1'b1;
+    return e;
+  endfunction
+
+  // debug micro-ops in slot X0 as the R decoder builds them, a write with its
+  // value in imm and a register read with the value on the operand
+  function automatic entry_t debug_write_cr(int tid, cr_num_e cr, logic [31:0] data);
+    entry_t e;
+    e = with_flow(packet(tid, 32'h0), SlotX0, FL_TFRCR, data, 32'h0, cr);
+    e.pkt.header.dbg = 1'b1;
+    e.pkt.uop[SlotX0].b_imm = 1'b1;
+    return e;
+  endfunction
+
+  function automatic entry_t debug_read(int tid, cr_num_e cr, logic [31:0] value = '0);
+    entry_t e;
+    e = with_flow(packet(tid, 32'h0), SlotX0, FL_TFRRC, 32'h0, value, cr);
+    e.pkt.header.dbg = 1'b1;
     return e;
   endfunction
 
@@ -1198,12 +1222,78 @@ module tb_flow
     expect_log("trace", trace_log, '{});
     expect_log("redirect", redirect_log, '{});
     expect_log("wdec", wdec_log, '{"t1 00000000 commit"});
+    expect_log("debug", dbg_log, '{"t1 00000000"});
     e1_log.delete();
     check_pc(1, 32'h580);
     if (dut.elr_q[1] !== 32'h5678) begin
       $display("FAIL debug write of ELR: got %08x", dut.elr_q[1]);
       errors++;
     end
+  endtask
+
+  // A debug micro-op meets the owed redirect of its thread's last branch: in
+  // E1 while the redirect is owed, in E1 as it goes out and in R as it goes
+  // out. Each must commit and answer, and the redirect must still reach
+  // fetch. The micro-ops follow the branch closer than the scheduler allows
+  // for a halted thread, which this unit does not depend on.
+  task automatic test_debug_owed();
+    entry_t seq[$];
+    entry_t load;
+
+    load = packet(0, 32'h400);
+    load.dstat[0] = '{active: 1'b1, code: RSP_RETRY};
+    for (int gap = 0; gap < 3; gap++) begin
+      seq.push_back(load);
+      repeat (2) seq.push_back(bubble());
+      seq.push_back(with_flow(packet(1, 32'h500), SlotD1, FL_JUMP, 32'h80));
+      repeat (gap) seq.push_back(bubble());
+      case (gap)
+        0: seq.push_back(debug_write_cr(1, CR_ELR, 32'h1234_5678));
+        1: seq.push_back(debug_write_cr(1, CR_LC1, 32'd7));
+        default: seq.push_back(debug_read(1, CR_ELR));
+      endcase
+      repeat (6) seq.push_back(bubble());
+    end
+
+    run(seq);
+    expect_log("wdec", wdec_log, '{"t0 00000400 park", "t1 00000500 commit", "t1 00000000 commit",
+                                   "t0 00000400 park", "t1 00000500 commit", "t1 00000000 commit",
+                                   "t0 00000400 park", "t1 00000500 commit", "t1 00000000 commit"});
+    expect_log("debug", dbg_log, '{"t1 00005678", "t1 00000000", "t1 12345678"});
+    // the write of LC1 reaches the running state in E1, after the redirect that
+    // went out beside it, and fetch keeps its loop copy
+    expect_log("redirect", redirect_log, '{"t0 00000400 sa0=200 lc0=0 sa1=1f4 lc1=1",
+                                           "t1 00000580 sa0=0 lc0=0 sa1=0 lc1=0",
+                                           "t0 00000400 sa0=200 lc0=0 sa1=1f4 lc1=1",
+                                           "t1 00000580 sa0=0 lc0=0 sa1=0 lc1=0",
+                                           "t0 00000400 sa0=200 lc0=0 sa1=1f4 lc1=1",
+                                           "t1 00000580 sa0=0 lc0=0 sa1=0 lc1=7"});
+    expect_log("trace", trace_log, '{"T1 00000500 C -> 00000580", "T1 00000500 C -> 00000580",
+                                     "T1 00000500 C -> 00000580"});
+    expect_log("result", res_log, '{});
+    e1_log.delete();
+    check_pc(1, 32'h580);
+    if (dut.elr_q[1] !== 32'h1234_5678 || dut.loop_q[1][LoopLc1] !== 32'd7 ||
+        dut.owed_q !== '0) begin
+      $display("FAIL debug under an owed redirect: ELR %08x, LC1 %08x, owed %b", dut.elr_q[1],
+               dut.loop_q[1][LoopLc1], dut.owed_q);
+      errors++;
+    end
+
+    // a start afterwards sends fetch to the committed PC and loop state
+    run_ctl.start[1] <= 1'b1;
+    @(posedge clk);
+    run_ctl.start[1] <= 1'b0;
+    repeat (2) @(posedge clk);
+    expect_log("redirect", redirect_log, '{"t1 00000580 sa0=0 lc0=0 sa1=0 lc1=7"});
+
+    // LC1 back to zero for the later tests of thread 1
+    seq.delete();
+    seq.push_back(debug_write_cr(1, CR_LC1, 32'd0));
+    run(seq);
+    expect_log("wdec", wdec_log, '{"t1 00000000 commit"});
+    expect_log("debug", dbg_log, '{"t1 00000007"});
+    e1_log.delete();
   endtask
 
   initial begin
@@ -1233,6 +1323,7 @@ module tb_flow
     if (NUM_THREADS == MaxThreads) test_exceptions();
     test_park_and_owed();
     test_debug_access();
+    test_debug_owed();
     if (NUM_THREADS == MaxThreads) test_registered_kill();
     test_irq_cancel();
     test_irq_fast();
