@@ -210,7 +210,8 @@ module eel_sched_fv
   // The registered decision removes the thread's packets in R to W in the
   // cycle it is seen. A write micro-op is not removed by a redirect, because
   // its first pass has already locked the bank, and neither is an entry
-  // micro-op, which takes the committed state in its W.
+  // micro-op, which takes the committed state in its W, or a debug micro-op,
+  // which is never fetched.
   shadow_t [NumStages-1:0] shadow;
   shadow_t [NumStages-1:0] shadow_q;
   shadow_t [NumStages-1:0] shadow_d;
@@ -225,7 +226,7 @@ module eel_sched_fv
     for (int s = 0; s < NumStages; s++) begin
       shadow_live[s] = shadow[s].valid && !wdec_hit[shadow[s].tid] &&
                        !(s <= StE1 && redirect_hit[shadow[s].tid] && !shadow[s].mwr &&
-                         !shadow[s].irq);
+                         !shadow[s].irq && !shadow[s].dbg);
     end
 
     shadow_d = '0;

@@ -54,6 +54,7 @@ module eel_sched
   logic          [ NumStages-1:0] mwr_q;
   logic          [ NumStages-1:0] mwr_d;
   logic          [ NumStages-1:0] irq_st_q;
+  logic          [      StE1:StR] dbg_st_q;
   logic          [ NumStages-1:0] live;
   pkt_summary_t                   r_sum_q;
   pkt_summary_t                   r_sum_d;
@@ -138,13 +139,15 @@ module eel_sched
   // Both removals come from flops of eel_flow, so they clear pipe_o in the
   // cycle they are seen and every E2 request stays a flop-to-port path. The
   // registered decision arrives one cycle after W and removes R to W. A
-  // redirect spares the write micro-op and the entry micro-op. The entry
-  // saves the committed PC in its own W, so a late redirect of an older branch
-  // does not put it on a wrong path.
+  // redirect spares the write micro-op, the entry micro-op and the debug
+  // micro-op. The entry saves the committed PC in its own W, so a late
+  // redirect of an older branch does not put it on a wrong path. A debug
+  // micro-op is never fetched, and eel_ctl waits for its answer, so it must
+  // reach W even when an owed redirect of its halted thread goes out.
   always_comb begin
     for (int s = 0; s < NumStages; s++) begin
       live[s] = valid_q[s] && !wdec_kill[tid_q[s]];
-      if (s <= StE1 && redirect_kill[tid_q[s]] && !mwr_q[s] && !irq_st_q[s]) begin
+      if (s <= StE1 && redirect_kill[tid_q[s]] && !mwr_q[s] && !irq_st_q[s] && !dbg_st_q[s]) begin
         live[s] = 1'b0;
       end
       pipe_o[s].valid = live[s];
@@ -377,6 +380,7 @@ module eel_sched
       first_q     <= '0;
       mwr_q       <= '0;
       irq_st_q    <= '0;
+      dbg_st_q    <= '0;
       dec_valid_q <= 1'b0;
       dec_tid_q   <= '0;
       dec_first_q <= 1'b0;
@@ -395,6 +399,8 @@ module eel_sched
       for (int s = StE1; s < NumStages; s++) begin
         irq_st_q[s] <= irq_st_q[s-1];
       end
+      dbg_st_q[StR]  <= grant_o.dbg;
+      dbg_st_q[StE1] <= dbg_st_q[StR];
       dec_valid_q <= live[StW];
       dec_tid_q   <= tid_q[StW];
       dec_first_q <= first_q[StW];
@@ -551,6 +557,7 @@ module eel_sched
     tid_t                tid;
     logic                mwr;
     logic                irq;
+    logic                dbg;
     reg_mask_t           wr_short;
     reg_mask_t           wr_long;
     logic [NumPreds-1:0] pwr_short;
@@ -574,6 +581,7 @@ module eel_sched
       tid: tid_q[StR],
       mwr: mwr_q[StR],
       irq: irq_st_q[StR],
+      dbg: dbg_st_q[StR],
       wr_short: r_sum_q.wr_short,
       wr_long: r_sum_q.wr_long,
       pwr_short: r_sum_q.pwr_short,
@@ -590,7 +598,7 @@ module eel_sched
     for (int s = 0; s < NumStages; s++) begin
       shadow_live[s] = shadow[s].valid && !wdec_kill[shadow[s].tid] &&
                        !(s <= StE1 && redirect_kill[shadow[s].tid] && !shadow[s].mwr &&
-                         !shadow[s].irq);
+                         !shadow[s].irq && !shadow[s].dbg);
       shadow_mismatch |= pipe_o[s].valid != shadow_live[s];
       shadow_mismatch |= shadow_live[s] && pipe_o[s].tid != shadow[s].tid;
     end
@@ -676,6 +684,37 @@ module eel_sched
 
   `EEL_ASSERT(EntryOnlyDecisionRemoves, !entry_lost)
   `EEL_ASSERT(HandlerNotRedirected, !handler_redirected)
+
+  // debug micro-op
+  // The record follows the debug grants to eel_fetch and is never cleared, so
+  // a debug micro-op removed by any rule on its way from R to W is seen. Its
+  // halted thread has no other packet in flight, and eel_flow checks the
+  // commit in W.
+  logic [NumStages-1:0] debug_q;
+  tid_t                 debug_tid_q;
+  logic                 debug_lost;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      debug_q     <= '0;
+      debug_tid_q <= '0;
+    end else begin
+      debug_q <= {debug_q[NumStages-2:0], grant_o.dbg};
+      if (grant_o.dbg) begin
+        debug_tid_q <= grant_o.tid;
+      end
+    end
+  end
+
+  always_comb begin
+    debug_lost = 1'b0;
+    for (int s = 0; s < NumStages; s++) begin
+      debug_lost |= debug_q[s] && !(pipe_o[s].valid && pipe_o[s].tid == debug_tid_q);
+    end
+  end
+
+  `EEL_ASSERT(DebugOneInFlight, !grant_o.dbg || debug_q == '0)
+  `EEL_ASSERT(DebugNotRemoved, !debug_lost)
 
   // stage control
   `EEL_ASSERT(IssueRunning, !issue || state[sel_tid] == TS_RUNNING)

@@ -123,6 +123,7 @@ module tb_sched
   int            lock_read_gated;
   int            decision_cycle_issues;
   int            dbg_ops;
+  int            dbg_redirected;
   int            resv_eligible;
   int            resv_wait;
   int            resv_worst;
@@ -286,7 +287,9 @@ module tb_sched
 
     // debug access to a halted thread
     // The request is held until its micro-op is decided, and the thread is
-    // neither started nor redirected in the meantime.
+    // not started in the meantime. Redirects of the thread, as an owed
+    // redirect of its last branch would send, are made more likely while the
+    // micro-op is in flight.
     if (dbg_done) begin
       dbg      = '0;
       dbg_done = 0;
@@ -353,7 +356,10 @@ module tb_sched
     if (!redirect.valid && chance(redirect_pct) != 0) begin
       redirect.valid = 1'b1;
       redirect.tid   = tid_t'($urandom_range(NUM_THREADS - 1));
-      if (dbg.valid && redirect.tid == dbg.tid) redirect.valid = 1'b0;
+    end
+    if (!redirect.valid && dbg.valid && dbg_sent && chance(30) != 0) begin
+      redirect.valid = 1'b1;
+      redirect.tid   = dbg.tid;
     end
     redirect.pc = $urandom();
 
@@ -449,7 +455,7 @@ module tb_sched
       i         = in_stage(s);
       exp_valid = i >= 0 && !kill_w[flight[i].tid];
       if (exp_valid && s <= StE1 && redirect.valid && redirect.tid == flight[i].tid &&
-          !flight[i].mwr) begin
+          !flight[i].mwr && !flight[i].dbg) begin
         exp_valid = 0;
       end
       if (pipe[s].valid !== exp_valid || (exp_valid && pipe[s].tid !== flight[i].tid)) begin
@@ -657,6 +663,7 @@ module tb_sched
       if (!present(flight[i])) continue;
       if (redirect.valid && redirect.tid == flight[i].tid && a <= 2) begin
         if (flight[i].mwr) write_redirected++;
+        else if (flight[i].dbg) dbg_redirected++;
         else flight[i].removed = cycle + 1;
       end
       if (kill_w[flight[i].tid] && a <= NumStages) begin
@@ -814,6 +821,7 @@ module tb_sched
     dbg_sent              = 0;
     dbg_done              = 0;
     dbg_ops               = 0;
+    dbg_redirected        = 0;
     prev_cfg   = '0;
     for (int t = 0; t < MaxThreads; t++) begin
       model_state[t]  = TS_HALTED;
@@ -848,8 +856,8 @@ module tb_sched
              write_removed, write_redirected);
     $display("  lock-reads removed in E2 %0d, issues removed in R after their decision cycle %0d",
              lock_read_gated, decision_cycle_issues);
-    $display("  debug micro-ops %0d", dbg_ops);
-    if (dbg_ops == 0) fail("debug coverage goal missed");
+    $display("  debug micro-ops %0d, kept through a redirect %0d", dbg_ops, dbg_redirected);
+    if (dbg_ops == 0 || dbg_redirected == 0) fail("debug coverage goal missed");
     if (write_issues == 0 || write_removed == 0 || after_write_holds == 0 ||
         early_wake_holds == 0 || lock_read_gated == 0 || decision_cycle_issues == 0) begin
       fail("memop coverage goal missed");
