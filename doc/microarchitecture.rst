@@ -101,9 +101,9 @@ registers for the fields it needs and qualifies them with ``pipe_o``. Two
 events remove packets, and both come from registers of ``eel_flow``:
 
 * ``redirect_o`` removes the thread's packets in S, R and E1 in the cycle it
-  is seen, except a memop write micro-op and an interrupt entry micro-op (see
-  Interrupts and debug access). A taken branch is decided at the end of E1, so
-  its redirect is seen during its E2.
+  is seen, except a memop write micro-op, an interrupt entry micro-op and a
+  debug micro-op (see Interrupts and debug access). A taken branch is decided
+  at the end of E1, so its redirect is seen during its E2.
 * ``wdec_q_o`` with ``park`` or ``exc`` removes the thread's packets in S, R,
   E1, E2, E3 and W in the cycle it is seen, which is the cycle after the
   decided packet's W (called W+1 below).
@@ -692,7 +692,7 @@ port to an older one stays owed. While a redirect of a thread is owed, its
 packets that reach E1 are doomed: they send no request and leave W with no
 decision.
 
-Two micro-ops are never doomed. The write micro-op of a memop follows a lock
+Three micro-ops are never doomed. The write micro-op of a memop follows a lock
 that is already taken. The interrupt entry micro-op (``header.irq``) is younger
 than the packet whose redirect is owed, and that packet commits before it (or
 removes it by a park or fault), so PC holds the redirect target when the
@@ -707,6 +707,20 @@ thread is also held while the thread has an interrupt that can be taken
 micro-op nor hold the thread in the turn of the handler packet. The loop state
 sent with the entry's W redirect is the committed state, as for every W
 redirect.
+
+The debug micro-op (``header.dbg``) is not fetched, so it is on no path that a
+redirect could correct. Its thread is HALTED with no older packet in flight,
+but the redirect of the thread's last branch can still be owed when the
+micro-op reaches E1, because the thread can halt once that branch has left W
+and the port may have been taken in every cycle since. The micro-op is
+therefore neither doomed nor removed by a redirect in R or E1, and it reads
+and writes its register and commits as it would with no redirect owed. It
+leaves the owed redirect in place. That redirect is sent later and points
+fetch of the halted thread at the branch target, which is already its PC,
+and start and step send fetch to PC again in any case. A debug write of a
+loop register reaches the running copy in E1 but not the copy in
+``eel_fetch``, so a redirect sent after it carries the new value, and start
+reloads both copies from the committed state.
 
 The loop state that a redirect sends (``redirect_o.sa0`` to ``lc1``) is not
 registered with it. Every source of a redirect leaves the running copy of its
@@ -1149,7 +1163,13 @@ data in ``slot[0].word`` and, for a read, the read operand in ``slot[0].a``.
 ``eel_fetch`` builds it with its scoreboard masks, and the R decoder builds the
 micro-op below.
 ``eel_flow`` answers with ``dbg_rsp_o`` when it commits. The micro-op changes
-neither PC nor the trace.
+neither PC nor the trace. ``eel_ctl`` holds the control port until the
+answer, so the micro-op must never be lost. A redirect does not remove it in
+R or E1, and an owed redirect of its thread does not doom it (Branches and
+loops). Its thread is halted, so no park or fault of an older packet can
+remove it either. ``DebugNotRemoved`` of ``eel_sched`` asserts that a granted
+debug micro-op stays valid from R to W, and ``DebugCommits`` of ``eel_flow``
+that it commits in W.
 
 .. list-table::
    :header-rows: 1
