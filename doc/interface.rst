@@ -497,9 +497,9 @@ R[n] and C[n] are accessed by a debug micro-op that the thread issues in its
 own turn through the normal operand and commit paths. The response is given
 when the micro-op commits, and no other transfer is accepted meanwhile. No
 redirect of the halted thread removes the micro-op, so once issued it always
-commits. Debug writes do not appear in the commit trace. C[11] returns PC without a micro-op.
-A write of C[11] or C[18] answers SLVERR, and C[19] to C[31] and R[n] at or
-above ``NUM_GPRS`` answer DECERR. A write of a register
+commits. Debug writes do not appear in the commit trace. C[11] returns PC
+without a micro-op. A write of C[11] or C[18] answers SLVERR, and C[19] to
+C[31] and R[n] at or above ``NUM_GPRS`` answer DECERR. A write of a register
 that is read-only answers SLVERR. Access to PC, R[n] or C[n] of a
 thread that is not HALTED answers SLVERR and has no effect. A thread of a
 number at or above ``NUM_THREADS`` answers DECERR.
