@@ -508,7 +508,10 @@ commits. Debug writes do not appear in the commit trace. C[11] returns PC
 without a micro-op. A write of C[11] or C[18] answers SLVERR, and C[19] to
 C[31] and R[n] at or above ``NUM_GPRS`` answer DECERR. A write of a register
 that is read-only answers SLVERR. Access to PC, R[n] or C[n] of a
-thread that is not HALTED answers SLVERR and has no effect. A thread of a
+thread that is not HALTED answers SLVERR and has no effect. A thread counts
+as running from the cycle after the write of its start or step is accepted,
+although its STATE reads HALTED for one more cycle, so an access taken in that
+cycle answers SLVERR as well. A start or step written then is ignored. A thread of a
 number at or above ``NUM_THREADS`` answers DECERR.
 
 Reset

@@ -127,6 +127,7 @@ module eel_ctl
   logic [NumIrq-1:0]           irq_raw_q;
   irq_cfg_t [NumIrq-1:0]       irq_cfg_q;
   logic [MaxThreads-1:0]       halt_pending_q;
+  logic [MaxThreads-1:0]       halted;
   run_ctl_t                    run_ctl_d;
   run_ctl_t                    run_ctl_q;
   logic                        pc_wr_valid_d;
@@ -276,7 +277,7 @@ module eel_ctl
                    || window_known(wr_offset);
         wr_ok = wr_offset == ThrCtrl
                 || ((wr_offset == ThrPc || window_known(wr_offset))
-                    && state_i[wr_tid] == TS_HALTED && !window_read_only(wr_offset[8], wr_offset[6:2]));
+                    && halted[wr_tid] && !window_read_only(wr_offset[8], wr_offset[6:2]));
       end
       default: begin
         wr_known = 1'b0;
@@ -304,10 +305,10 @@ module eel_ctl
     if (wr_do && wr_region == DEC_THREAD) begin
       // start and step act only on a halted thread, resume only on a waiting one
       if (wr_offset == ThrCtrl) begin
-        run_ctl_d.start[wr_tid] = wr_data[0] && state_i[wr_tid] == TS_HALTED;
+        run_ctl_d.start[wr_tid] = wr_data[0] && halted[wr_tid];
         run_ctl_d.halt[wr_tid] = wr_data[1];
         run_ctl_d.resume[wr_tid] = wr_data[2] && state_i[wr_tid] == TS_WAITING;
-        run_ctl_d.step[wr_tid] = wr_data[3] && state_i[wr_tid] == TS_HALTED && !wr_data[0];
+        run_ctl_d.step[wr_tid] = wr_data[3] && halted[wr_tid] && !wr_data[0];
       end
       if (wr_offset == ThrPc) begin
         pc_wr_valid_d = 1'b1;
@@ -332,6 +333,15 @@ module eel_ctl
   end
 
   assign run_ctl_o = run_ctl_q;
+
+  // A start or step sent in the last cycle reaches the thread state one cycle
+  // later, so the thread already counts as running. Otherwise a window access
+  // taken in that cycle would wait for a micro-op that is never granted.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      halted[t] = state_i[t] == TS_HALTED && !run_ctl_q.start[t] && !run_ctl_q.step[t];
+    end
+  end
   assign pc_wr_valid_o = pc_wr_valid_q;
   assign pc_wr_tid_o = pc_wr_tid_q;
   assign pc_wr_data_o = pc_wr_data_q;
@@ -601,13 +611,13 @@ module eel_ctl
         end else if (rd_offset == ThrState) begin
           rd_data = {27'b0, halt_pending_q[rd_tid], 2'b00, state_i[rd_tid]};
         end else if (rd_offset == ThrPc) begin
-          if (state_i[rd_tid] == TS_HALTED) begin
+          if (halted[rd_tid]) begin
             rd_data = pc_i[rd_tid];
           end else begin
             rd_resp = RespSlverr;
           end
         end else if (window_known(rd_offset)) begin
-          if (state_i[rd_tid] != TS_HALTED) begin
+          if (!halted[rd_tid]) begin
             rd_resp = RespSlverr;
           end else if (rd_offset[8] && rd_offset[6:2] == CR_PC) begin
             rd_data = pc_i[rd_tid];

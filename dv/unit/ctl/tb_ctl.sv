@@ -348,6 +348,8 @@ module tb_ctl
       dbg_rsp <= '0;
       if (dbg_req.valid && rst_n) begin
         if (!dbg_expect) fail("debug micro-op requested unexpectedly");
+        if (state[dbg_req.tid] != TS_HALTED)
+          fail($sformatf("debug micro-op for thread %0d, which is not halted", dbg_req.tid));
         dbg_seen = dbg_req;
         repeat ($urandom_range(2, 12)) @(posedge clk);
         checks++;
@@ -499,6 +501,67 @@ module tb_ctl
     end
   endtask
 
+  // window accesses right behind a start or step
+  // The thread state follows run_ctl one cycle late, as in eel_sched. A window
+  // read taken in the cycle after the start or step would wait for a micro-op
+  // that the running thread is never granted, so it must be refused.
+  bit          follow_run = 0;
+  int unsigned cycle = 0;
+  int unsigned run_cycle = 0;
+  int unsigned race_hits = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (awvalid && awready && awaddr[8:0] == 9'h000 && (wdata[0] || wdata[3])) begin
+      run_cycle <= cycle;
+    end
+    if (follow_run && arvalid && arready && cycle == run_cycle + 1) begin
+      race_hits <= race_hits + 1;
+    end
+    if (follow_run) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (run_ctl.start[t] || run_ctl.step[t]) state[t] <= TS_RUNNING;
+      end
+    end
+  end
+
+  task automatic start_race();
+    follow_run = 1;
+    dbg_expect = 1;
+    for (int gap = 0; gap < 6; gap++) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          logic [AxiAddrW-1:0] block;
+          block = 12'h400 + 12'(t * 12'h200);
+          state[t] = TS_HALTED;
+          @(posedge clk);
+          fork
+            begin
+              logic [1:0] resp;
+              axi_write(block, kind == 0 ? 32'h1 : 32'h8, 4'hF, resp);
+              checks++;
+              if (resp !== RespOkay) fail($sformatf("start or step of thread %0d refused", t));
+            end
+            begin
+              logic [31:0] data;
+              logic [ 1:0] resp;
+              repeat (gap) @(posedge clk);
+              axi_read(block + 12'h080 + 12'h4 * 12'd3, data, resp);
+              checks++;
+              if (resp == RespOkay && data !== window_value(tid_t'(t), 1'b0, 5'd3)) begin
+                fail($sformatf("window read of thread %0d gave %08h", t, data));
+              end
+            end
+          join
+          repeat (2) @(posedge clk);
+        end
+        state[t] = TS_HALTED;
+      end
+    end
+    dbg_expect = 0;
+    follow_run = 0;
+  endtask
+
   task automatic pc_writes();
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic [31:0] value;
@@ -541,12 +604,14 @@ module tb_ctl
     perf_counters();
     sched_writes();
     pc_writes();
+    start_race();
 
     repeat (5) @(posedge clk);
     if (route_hits == 0) fail("no routed request was seen");
     if (dbg_reads == 0 || dbg_writes == 0) fail("no debug micro-op was seen");
-    $display("checks %0d, routed %0d, debug reads %0d, writes %0d", checks, route_hits, dbg_reads,
-             dbg_writes);
+    if (race_hits == 0) fail("no window read was taken in the cycle after a start or step");
+    $display("checks %0d, routed %0d, debug reads %0d, writes %0d, reads behind a start %0d",
+             checks, route_hits, dbg_reads, dbg_writes, race_hits);
     if (errors == 0) $display("TB PASS");
     else $display("TB FAIL %0d errors", errors);
     $finish;
