@@ -342,7 +342,7 @@ def expected_words(config):
 CONFIG_KEYS = {"check", "seed", "mask_store", "mask_reg", "expect_word", "modes", "irq", "ctl",
                "debug", "debug_write", "expect_abandon", "issue_gap", "progress", "resv",
                "max_cycles", "vector", "step", "expect_wakes", "error_beats_retry",
-               "resume", "resv_interval", "perf_clear"}
+               "resume", "resv_interval", "perf_clear", "halt_mask"}
 
 
 def case_modes(config):
@@ -861,8 +861,62 @@ def expected_sched(reference, tid, count, initial, control):
     return value, None
 
 
+# bytes of the packet at each address, which ends at the first word with parse bits 10 or 00
+def packet_sizes(image):
+    words = [int(row, 16) for row in (image / "imem.hex").read_text().split()]
+
+    def size(pc):
+        for index in range(4):
+            slot = pc // 4 + index
+            if slot >= len(words) or words[slot] >> 30 in (0, 2):
+                break
+        return 4 * (index + 1)
+
+    return size
+
+
+EXCEPTION_RE = re.compile(r"T\d+ ([0-9a-f]{8}) X ([0-9a-f]{4}) ")
+CAUSE_TRAP = 0x05
+CR_ELR, CR_SSR, CR_CAUSE, CR_STATUS = 12, 13, 14, 16
+
+
+# The window registers of a thread after its first count records, from the reset values. An
+# exception record lists no register, so its entry is applied here: CAUSE from the record, SSR
+# from STATUS, STATUS cleared, and ELR the packet address, or the next packet for a trap. The
+# ELR of an interrupt entry is left unknown (None).
+def window_state(records, tid, count, size):
+    state = {f"r{n}": 0 for n in range(32)}
+    state.update({f"c{n}": 0 for n in range(19)})
+    state["c18"] = tid
+    preds = [0, 0, 0, 0]
+    for row in records[:count]:
+        match = EXCEPTION_RE.match(row)
+        if match:
+            pc, cause = int(match.group(1), 16), int(match.group(2), 16)
+            state[f"c{CR_CAUSE}"] = cause
+            state[f"c{CR_SSR}"] = state[f"c{CR_STATUS}"]
+            state[f"c{CR_STATUS}"] = 0
+            if cause & 0x80:
+                state[f"c{CR_ELR}"] = None
+            elif cause & 0xFF == CAUSE_TRAP:
+                state[f"c{CR_ELR}"] = pc + size(pc)
+            else:
+                state[f"c{CR_ELR}"] = pc
+            continue
+        for name, value in WRITE_RE.findall(row + " "):
+            value = int(value, 16)
+            if re.fullmatch(r"r\d+", name):
+                state[name] = value
+            elif re.fullmatch(r"p[0-3]", name):
+                preds[int(name[1])] = value
+            elif name in CR_NAMES:
+                state[f"c{CR_NAMES[name]}"] = value
+    state["c4"] = preds[0] | preds[1] << 8 | preds[2] << 16 | preds[3] << 24
+    return state
+
+
 # registers read through the debug window against the ISS state after the same records
-def debug_problems(output, reference, expected, sched, control):
+def debug_problems(output, reference, expected, sched, control, size):
     rows = [row.split()[2:] for row in output.splitlines() if row.startswith("TB DEBUG ")]
     if not rows:
         return ["debug: the testbench printed no register window"] if expected else []
@@ -878,20 +932,7 @@ def debug_problems(output, reference, expected, sched, control):
     records = reference.get(tid, [])
     if len(records) < count:
         return [f"debug: the ISS has {len(records)} records of T{tid}, the window was read after {count}"]
-    state = {f"r{n}": 0 for n in range(32)}
-    state.update({f"c{n}": 0 for n in range(19)})
-    state["c18"] = tid
-    preds = [0, 0, 0, 0]
-    for row in records[:count]:
-        for name, value in WRITE_RE.findall(row + " "):
-            value = int(value, 16)
-            if re.fullmatch(r"r\d+", name):
-                state[name] = value
-            elif re.fullmatch(r"p[0-3]", name):
-                preds[int(name[1])] = value
-            elif name in CR_NAMES:
-                state[f"c{CR_NAMES[name]}"] = value
-    state["c4"] = preds[0] | preds[1] << 8 | preds[2] << 16 | preds[3] << 24
+    state = window_state(records, tid, count, size)
     expected_pc = int(records[count - 1].split("-> ")[1], 16) if count else None
     state["c17"], problem = expected_sched(reference, tid, count, sched, control)
     problems = [problem] if problem else []
@@ -901,6 +942,55 @@ def debug_problems(output, reference, expected, sched, control):
         name, value = row[1].split("=")
         if state[name] is not None and int(value, 16) != state[name]:
             problems.append(f"debug: T{tid} {name} reads {value}, expected {state[name]:08x}")
+    return problems
+
+
+ACCESS_RE = re.compile(r"TB ACCESS T(\d) records=(\d+) ([rc]\d+)=([0-9a-f]{8})$")
+ACCESS_COUNT_RE = re.compile(r"TB INFO halt_access T(\d) accesses=(\d+) ")
+
+
+# every register read of the halt_access control test against the ISS state after the records
+# that the thread had committed when the read was answered
+def access_problems(output, reference, sched, size):
+    rows = [line for line in output.splitlines() if line.startswith("TB ACCESS ")]
+    counts = [(int(tid), int(count)) for tid, count in ACCESS_COUNT_RE.findall(output)]
+    if not counts:
+        return ["halt_access: the testbench printed no count of its accesses"]
+    problems = []
+    for tid, count in counts:
+        if count == 0:
+            problems.append(f"halt_access: T{tid} was never halted")
+    if len(rows) != sum(count for _, count in counts):
+        problems.append(f"halt_access: {len(rows)} access rows, "
+                        f"{sum(count for _, count in counts)} counted")
+    states = {}
+    for line in rows:
+        match = ACCESS_RE.fullmatch(line)
+        if not match:
+            problems.append(f"halt_access: unparsed row '{line}'")
+            continue
+        tid, count, name, value = (int(match.group(1)), int(match.group(2)), match.group(3),
+                                   int(match.group(4), 16))
+        records = reference.get(tid, [])
+        if len(records) < count:
+            problems.append(f"halt_access: the ISS has {len(records)} records of T{tid}, "
+                            f"{name} was read after {count}")
+            continue
+        if (tid, count) not in states:
+            states[tid, count] = window_state(records, tid, count, size)
+            states[tid, count]["c17"], problem = expected_sched(reference, tid, count, sched,
+                                                                "halt_access")
+            if problem:
+                problems.append(problem)
+        if name not in states[tid, count] or name == "c11":
+            problems.append(f"halt_access: T{tid} {name} is not in the window")
+            continue
+        expected = states[tid, count][name]
+        if expected is not None and value != expected:
+            problems.append(f"halt_access: T{tid} {name} reads {value:08x} after {count} records, "
+                            f"the ISS gives {expected:08x}")
+    if len(problems) > 8:
+        problems[8:] = [f"and {len(problems) - 8} more"]
     return problems
 
 
@@ -1060,7 +1150,11 @@ def run_case(job, runs, tb_bin, iss_bin):
                     if item.startswith("+ctl="):
                         control = item.split("=", 1)[1]
                 problems += debug_problems(text, reference, debug_thread is not None,
-                                           sched_value(config, config_run), control)
+                                           sched_value(config, config_run), control,
+                                           packet_sizes(image))
+                if control == "halt_access":
+                    problems += access_problems(text, reference, sched_value(config, config_run),
+                                                packet_sizes(image))
         problems += compare_logs(reference, rtl_threads, "iss", "rtl")
         if any(item.startswith("+axi_overlap=") for item in config_run.extra):
             if "TB INFO axi read of ID accepted while a write was open" not in text:

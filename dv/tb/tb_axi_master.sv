@@ -36,6 +36,10 @@ module tb_axi_master
   // the next transfer starts without a random delay
   bit no_delay = 0;
 
+  // the next transfer may answer OKAY or SLVERR, and last_resp keeps the answer
+  bit okay_or_slverr = 0;
+  logic [1:0] last_resp;
+
   // reads of ID in the background, started at random while a write of the caller is open
   localparam logic [AxiAddrW-1:0] RegId = 12'h000;
   int unsigned overlap_pct = 0;
@@ -110,16 +114,20 @@ module tb_axi_master
     int unsigned aw_delay = no_delay ? 0 : pick(0, 2);
     int unsigned w_delay = no_delay ? 0 : pick(0, 2);
 
+    bit lenient = okay_or_slverr;
+
     no_delay = 0;
+    okay_or_slverr = 0;
     if (!rst_ni) tb_error($sformatf("axi: write of %03h during reset", addr));
     while (second_write_busy) @(posedge clk_i);
     in_write = 1;
-    write_open(addr, data, expect_resp, strb, aw_delay, w_delay);
+    write_open(addr, data, expect_resp, strb, aw_delay, w_delay, lenient);
     in_write = 0;
   endtask
 
   task automatic write_open(logic [AxiAddrW-1:0] addr, logic [31:0] data, logic [1:0] expect_resp,
-                            logic [3:0] strb, int unsigned aw_delay, int unsigned w_delay);
+                            logic [3:0] strb, int unsigned aw_delay, int unsigned w_delay,
+                            bit lenient);
     bit aw_done = 0;
     bit w_done = 0;
     int unsigned waited = 0;
@@ -166,9 +174,10 @@ module tb_axi_master
       abort();
       return;
     end
+    last_resp = bresp_i;
     if (!bvalid_i) begin
       tb_error($sformatf("axi: no write response for %03h", addr));
-    end else if (bresp_i !== expect_resp) begin
+    end else if (lenient ? !(bresp_i inside {RespOkay, RespSlvErr}) : bresp_i !== expect_resp) begin
       tb_error($sformatf(
                "axi: write of %08h to %03h answered %s, expected %s",
                data,
@@ -176,7 +185,7 @@ module tb_axi_master
                resp_name(
                    bresp_i
                ),
-               resp_name(
+               lenient ? "OKAY or SLVERR" : resp_name(
                    expect_resp
                )
                ));
@@ -262,7 +271,9 @@ module tb_axi_master
   task automatic read(logic [AxiAddrW-1:0] addr, output logic [31:0] data,
                       input logic [1:0] expect_resp);
     int unsigned waited = 0;
+    bit lenient = okay_or_slverr;
 
+    okay_or_slverr = 0;
     if (!rst_ni) tb_error($sformatf("axi: read of %03h during reset", addr));
     while (background_busy) @(posedge clk_i);
     if (!no_delay) repeat (pick(0, 2)) @(posedge clk_i);
@@ -295,16 +306,17 @@ module tb_axi_master
       abort();
       return;
     end
+    last_resp = rresp_i;
     if (!rvalid_i) begin
       tb_error($sformatf("axi: no read response for %03h", addr));
-    end else if (rresp_i !== expect_resp) begin
+    end else if (lenient ? !(rresp_i inside {RespOkay, RespSlvErr}) : rresp_i !== expect_resp) begin
       tb_error($sformatf(
                "axi: read of %03h answered %s, expected %s",
                addr,
                resp_name(
                    rresp_i
                ),
-               resp_name(
+               lenient ? "OKAY or SLVERR" : resp_name(
                    expect_resp
                )
                ));

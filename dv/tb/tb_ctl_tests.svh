@@ -497,3 +497,160 @@ task automatic check_route();
   u_irq.drop('1);
   repeat (4) @(posedge clk);
 endtask
+
+// window accesses sent at once behind a halt, a start and halt, and a step
+
+// registers whose first access after a halt is a write. The program must leave both at zero, and
+// each is written back to zero before the thread runs again.
+localparam int unsigned AccessScratchGpr = 29;
+localparam int unsigned AccessScratchCr = int'(CR_CS1);
+localparam logic [31:0] AccessPattern = 32'h5eed_0000;
+
+int unsigned access_count[MaxThreads];
+
+function automatic logic [AxiAddrW-1:0] window_reg(bit control, int unsigned n);
+  return (control ? ThreadCr : ThreadGpr) + AxiAddrW'(4 * n);
+endfunction
+
+function automatic string window_name(bit control, int unsigned n);
+  return $sformatf("%s%0d", control ? "c" : "r", n);
+endfunction
+
+// control registers read through a micro-op, every one but PC
+function automatic int unsigned access_cr(int unsigned index);
+  int unsigned n = index % (int'(CR_TID) + 1);
+  return n == int'(CR_PC) ? int'(CR_TID) : n;
+endfunction
+
+// Repeated while the thread is not yet HALTED and the access answers SLVERR. The records are
+// counted at the OKAY answer, when the thread can commit nothing more.
+task automatic access_at_once(tid_t tid, string what, bit write, bit control, int unsigned n,
+                              logic [31:0] data, output logic [31:0] value,
+                              output int unsigned records);
+  longint sent = cycle;
+  int unsigned tries = 0;
+  string direction = "read";
+  if (write) direction = "write";
+  value   = 'x;
+  records = 0;
+  do begin
+    u_axi.no_delay = 1;
+    u_axi.okay_or_slverr = 1;
+    if (write) u_axi.write(thread_reg(tid, window_reg(control, n)), data, RespOkay);
+    else u_axi.read(thread_reg(tid, window_reg(control, n)), value, RespOkay);
+    tries++;
+  end while (u_axi.last_resp != RespOkay && cycle < sent + longint'(SettleCycles) &&
+             error_count == 0 && !reset_hit);
+  if (error_count > 0 || reset_hit) return;
+  if (u_axi.last_resp != RespOkay) begin
+    tb_error($sformatf("%s: T%0d %s answered SLVERR for %0d cycles", what, tid,
+                       window_name(control, n), SettleCycles));
+    return;
+  end
+  records = u_trace.records[tid];
+  u_trace.note($sformatf("access T%0d %s %s %s sent=%0d done=%0d tries=%0d", tid, what,
+                         direction, window_name(control, n), sent, cycle, tries));
+endtask
+
+// every value read is printed with the records of the thread, and the runner compares it with
+// the ISS state after the same records
+task automatic print_access(tid_t tid, int unsigned records, bit control, int unsigned n,
+                            logic [31:0] value);
+  $display("TB ACCESS T%0d records=%0d %s=%08h", tid, records, window_name(control, n), value);
+  access_count[tid]++;
+endtask
+
+task automatic read_window(tid_t tid, bit control, int unsigned n);
+  logic [31:0] value;
+  u_axi.read(thread_reg(tid, window_reg(control, n)), value, RespOkay);
+  print_access(tid, u_trace.records[tid], control, n, value);
+endtask
+
+// a scratch register written behind the halt is read back and cleared again
+task automatic restore_scratch(tid_t tid, bit control, int unsigned n, logic [31:0] data);
+  logic [31:0] value;
+  u_axi.read(thread_reg(tid, window_reg(control, n)), value, RespOkay);
+  if (value !== data) begin
+    tb_error($sformatf("T%0d %s reads %08h after the write of %08h", tid, window_name(control, n),
+                       value, data));
+  end
+  u_axi.write(thread_reg(tid, window_reg(control, n)), 32'h0, RespOkay);
+  read_window(tid, control, n);
+endtask
+
+task automatic halt_access_thread(tid_t tid, int unsigned round);
+  logic [31:0] value;
+  logic [31:0] data;
+  int unsigned records;
+  int unsigned kind = (round + int'(tid)) % 4;
+  int unsigned gpr = 1 + (round * 7 + int'(tid)) % (NUM_GPRS - 1);
+  int unsigned cr = access_cr(round * 5 + int'(tid));
+  bit control = kind == 1 || kind == 3;
+  int unsigned n = kind == 0 ? gpr : kind == 1 ? cr :
+                   kind == 2 ? AccessScratchGpr : AccessScratchCr;
+  bit write = kind >= 2;
+
+  // halt, then the first access in the next cycle
+  data = AccessPattern | 32'(round);
+  u_trace.note($sformatf("access T%0d halt", tid));
+  u_axi.no_delay = 1;
+  u_axi.write(thread_reg(tid, ThreadCtrl), CtrlHalt, RespOkay);
+  access_at_once(tid, "halt", write, control, n, data, value, records);
+  if (error_count > 0 || reset_hit) return;
+  if (write) restore_scratch(tid, control, n, data);
+  else print_access(tid, records, control, n, value);
+  read_window(tid, 0, 1 + gpr % (NUM_GPRS - 1));
+  check_pc(tid);
+  if (u_trace.records[tid] != records) tb_error($sformatf("T%0d commits while HALTED", tid));
+  u_axi.read(thread_reg(tid, ThreadState), value, RespOkay);
+  if (value[1:0] != TS_HALTED || value[StateHaltPending]) begin
+    tb_error($sformatf("T%0d STATE reads %08h while it stays halted", tid, value));
+  end
+
+  // start and halt back to back
+  u_trace.note($sformatf("access T%0d start", tid));
+  u_axi.no_delay = 1;
+  u_axi.write(thread_reg(tid, ThreadCtrl), CtrlStart, RespOkay);
+  u_axi.no_delay = 1;
+  u_axi.write(thread_reg(tid, ThreadCtrl), CtrlHalt, RespOkay);
+  access_at_once(tid, "start_halt", 0, 0, gpr, 'x, value, records);
+  if (error_count > 0 || reset_hit) return;
+  print_access(tid, records, 0, gpr, value);
+
+  // one step, unless the final wait could be in it
+  if (u_trace.records[tid] + HaltMargin <= iss_records[tid]) begin
+    u_trace.note($sformatf("access T%0d step", tid));
+    u_axi.no_delay = 1;
+    u_axi.write(thread_reg(tid, ThreadCtrl), CtrlStep, RespOkay);
+    access_at_once(tid, "step", 0, 1, cr, 'x, value, records);
+    if (error_count > 0 || reset_hit) return;
+    print_access(tid, records, 1, cr, value);
+  end
+  check_pc(tid);
+  u_axi.write(thread_reg(tid, ThreadCtrl), CtrlStart, RespOkay);
+endtask
+
+// Each thread of halt_mask is halted in turn after a gap that sweeps 1 to 17 cycles, and its
+// register window is accessed at once. Rounds go on until every such thread is too close to its
+// final wait.
+task automatic halt_access();
+  int unsigned gap_offset = seed % 17;
+  bit halted;
+  int unsigned round = 0;
+  do begin
+    halted = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!start_thread[t] || !halt_mask[t] || error_count > 0 || reset_hit) continue;
+      repeat (1 + (round * 5 + t * 3 + gap_offset) % 17) @(posedge clk);
+      if (u_trace.records[t] + HaltMargin > iss_records[t]) continue;
+      halt_access_thread(tid_t'(t), round);
+      halted = 1;
+    end
+    round++;
+  end while (halted && error_count == 0 && !reset_hit);
+  for (int t = 0; t < NUM_THREADS; t++) begin
+    if (start_thread[t] && halt_mask[t]) begin
+      $display("TB INFO halt_access T%0d accesses=%0d rounds=%0d", t, access_count[t], round);
+    end
+  end
+endtask

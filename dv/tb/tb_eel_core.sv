@@ -122,6 +122,7 @@ module tb_eel_core
   int                           resume_thread = -1;
   int unsigned                  resume_count = 0;
   longint                       perf_clear_at = -1;
+  bit                           halt_mask      [MaxThreads] = '{default: 1'b1};
   int unsigned                  iss_records    [MaxThreads];
   logic        [          31:0] sched_value;
 
@@ -387,6 +388,9 @@ module tb_eel_core
       if (key == "debug_write") debug_writes = value;
       if (key == "resume") void'($sscanf(value, "%d:%d", resume_thread, resume_count));
       if (key == "perf_clear") perf_clear_at = longint'(value.atoi());
+      if (key == "halt_mask") begin
+        foreach (halt_mask[t]) halt_mask[t] = ((value.atohex() >> t) & 1) != 0;
+      end
     end
     $fclose(fd);
   endtask
@@ -476,6 +480,7 @@ module tb_eel_core
     case (control_test)
       "": ;
       "halt": halt_and_restart();
+      "halt_access": halt_access();
       "sched": change_sched();
       "route": begin
         check_route();
@@ -786,8 +791,8 @@ module tb_eel_core
     if ($value$plusargs("iss_records=%s", text)) begin
       void'($sscanf(text, "%d,%d,%d,%d", iss_records[0], iss_records[1], iss_records[2],
                     iss_records[3]));
-    end else if (control_test == "halt") begin
-      tb_error("+ctl=halt needs +iss_records=");
+    end else if (control_test == "halt" || control_test == "halt_access") begin
+      tb_error($sformatf("+ctl=%s needs +iss_records=", control_test));
     end
     void'($urandom(seed));
 
