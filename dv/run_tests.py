@@ -161,9 +161,10 @@ TWO_THREAD_RESV_RUNS = [Run(0, 33, 10, 10, 2, inject_threads=0x1),
 TWO_THREAD_SUFFIX = "@t2"
 
 # soak programs: the shape of a program follows from its seed, so a seed on the command line
-# is enough to repeat it. Rows 8 to 15 add the later shapes to rows 0 to 7, and rows 16 and 17
-# hold the interrupt traffic of the reserved thread. Seeds below SOAK_TRAFFIC_FIRST keep the
-# sixteen rows that they were run with.
+# is enough to repeat it. Rows 8 to 15 add the later shapes to rows 0 to 7, rows 16 and 17
+# hold the interrupt traffic of the reserved thread, and rows 18 and 19 the streaming loops.
+# Seeds below SOAK_TRAFFIC_FIRST keep the sixteen rows and seeds below SOAK_STREAM_FIRST the
+# eighteen rows that they were run with.
 ALL_SHAPES = ("--memops", "--vector", "--loops", "--addressing")
 LATER_SHAPES = ("--shared", "--duplex", "--brev", "--calls")
 SOAK_SHAPES = [
@@ -186,9 +187,13 @@ SOAK_SHAPES = [
     ("--vector", "--addressing", "--packets", "100", "--duplex", "--brev", "--calls"),
     ("--traffic",),
     ("--traffic", "--memops", "--vector", "--addressing", "--duplex"),
+    ("--stream",),
+    ALL_SHAPES + ("--irq", "--packets", "150", "--stream") + LATER_SHAPES,
 ]
 SOAK_TRAFFIC_FIRST = 7_000_000
 SOAK_EARLIER_ROWS = 16
+SOAK_STREAM_FIRST = 8_100_000
+SOAK_TRAFFIC_ROWS = 18
 MEMOP_SHAPES = ("--memops", "--shared")
 SOAK_PREFIX = "soak_"
 GENERATED_PREFIXES = ("rand_", SOAK_PREFIX)
@@ -1411,6 +1416,8 @@ def random_cases(quick, filters):
 def soak_row(seed):
     if seed < SOAK_TRAFFIC_FIRST:
         return seed % SOAK_EARLIER_ROWS
+    if seed < SOAK_STREAM_FIRST:
+        return seed % SOAK_TRAFFIC_ROWS
     return seed % len(SOAK_SHAPES)
 
 

@@ -53,8 +53,9 @@ VECTOR_OFFSET = 0x1F00
 IRQ_VECTOR = 0x60
 IRQ_LINES = 32
 SHAPES = ("memops", "vector", "loops", "addressing", "irq", "shared", "duplex", "brev", "calls",
-          "traffic")
-PACKET_SHAPES = ("memops", "vector", "loops", "addressing", "shared", "duplex", "brev", "calls")
+          "traffic", "stream")
+PACKET_SHAPES = ("memops", "vector", "loops", "addressing", "shared", "duplex", "brev", "calls",
+                 "stream")
 
 # words that the memops of every thread share, one op class per word so that the final value
 # does not depend on the order of the threads
@@ -84,7 +85,15 @@ PARK_STRIDE = 0x1_0000
 PARK_LINES = 1000
 LEAVES = 3
 # shapes whose registers or loops the traffic shape would disturb
-TRAFFIC_EXCLUDES = ("loops", "irq", "shared", "brev", "calls")
+TRAFFIC_EXCLUDES = ("loops", "irq", "shared", "brev", "calls", "stream")
+
+# the stream shape: a counted loop that loads through one post-incremented pointer and stores
+# through another, with compares, mux, combine and predicate logic between them
+STREAM_LOAD = DUPLEX_POINTER
+STREAM_STORE = SCRATCH
+STREAM_PASSES = 6
+STREAM_UNITS = 8
+PRED_LOGIC = ["and.p", "or.p", "xor.p"]
 
 # destinations that a three-bit duplex register field can name
 DUPLEX_NARROW = [reg for reg in DATA_REGS if reg < 8]
@@ -485,6 +494,110 @@ class Generator:
             lines.append(f"  tfrcr m{modifier}, r{MODIFIER_SAVE}")
         return emitted
 
+    # start and step of a pointer whose accesses of span bytes stay in the thread's 256 bytes
+    # over every pass
+    def stream_walk(self, size, span, passes):
+        rng = self.rng
+        room = DATA_BYTES - span
+        units = min(STREAM_UNITS, room // (size * max(1, passes - 1)))
+        step = size * rng.randint(-units, units)
+        low = max(0, -step * (passes - 1))
+        high = room - max(0, step * (passes - 1))
+        return rng.randrange(low, high + 1, size), step
+
+    def stream_source(self, written, pair):
+        reg = self.free_pair(written) if pair else self.free_single(written)
+        return reg + self.rng.randint(0, 1) if pair else reg
+
+    # a pass holds a load packet, a select packet and a store packet, and the block sets both
+    # pointers first
+    def stream_block(self, tid, lines):
+        rng = self.rng
+        regions = [TCM_REGION + tid * TCM_STRIDE, L2_REGION + tid * L2_STRIDE]
+        passes = rng.randint(1, STREAM_PASSES)
+        load_name, load_size = rng.choice(LOADS)
+        store_name, store_size = rng.choice(STORES)
+        guarded_name, guarded_size = rng.choice(STORES[:3])
+        lowest = -(-store_size // guarded_size)
+        guarded_offset = guarded_size * rng.randint(lowest, min(31, 32 // guarded_size))
+        load_start, load_step = self.stream_walk(load_size, load_size, passes)
+        store_start, store_step = self.stream_walk(max(store_size, guarded_size),
+                                                   guarded_offset + guarded_size, passes)
+        modifier = None
+        if "addressing" not in self.shapes and rng.random() < 0.4:
+            modifier = rng.randint(0, 1)
+            lines.append(f"  movi r{STREAM_STORE}, {load_step}")
+            lines.append(f"  tfrcr m{modifier}, r{STREAM_STORE}")
+        lines.append(f"  li r{STREAM_LOAD}, {rng.choice(regions) + load_start:#x}")
+        lines.append(f"  li r{STREAM_STORE}, {rng.choice(regions) + store_start:#x}")
+        top = self.label(tid)
+        lines.append(f"  loop0 {top}, {passes}")
+        lines.append(f"{top}:")
+
+        written = set()
+        increment = f"m{modifier}" if modifier is not None else str(load_step)
+        loaded = self.stream_source(written, load_size == 8)
+        items = [f"{load_name} r{loaded - loaded % 2 if load_size == 8 else loaded}, "
+                 f"[r{STREAM_LOAD}++{increment}]"]
+        if rng.random() < 0.5:
+            name, size = rng.choice(LOADS)
+            dest = self.free_pair(written) if size == 8 else self.free_single(written)
+            items.append(f"{self.condition(rng.randint(0, 3), False)} {name} r{dest}, "
+                         f"[r1+{size * rng.randrange(0, 32)}]")
+        if rng.random() < 0.3:
+            items.append(self.alu(self.free_single(written)))
+        rng.shuffle(items)
+        body = ["{ " + " ; ".join(items) + " }"]
+
+        written = set()
+        compared = rng.randint(0, 3)
+        written.add(f"p{compared}")
+        items = [f"{rng.choice(CMP)} p{compared}, r{loaded}, r{rng.choice(DATA_REGS)}"]
+        selected = self.free_single(written)
+        negate = "!" if rng.random() < 0.5 else ""
+        if rng.random() < 0.7:
+            choice = f"{negate}p{compared}.new"
+        else:
+            choice = f"{negate}p{rng.randint(0, 3)}"
+        items.append(f"mux r{selected}, {choice}, r{loaded}, r{rng.choice(DATA_REGS)}")
+        if rng.random() < 0.5:
+            items.append(f"combine r{self.free_pair(written)}, r{rng.choice([loaded, selected])}, "
+                         f"r{rng.choice(DATA_REGS)}")
+        logic = None
+        if rng.random() < 0.7:
+            logic = rng.choice([pred for pred in range(4) if pred != compared])
+            guard = ""
+            if rng.random() < 0.3:
+                guard = self.condition(rng.randint(0, 3), False) + " "
+            if rng.random() < 0.25:
+                items.append(f"{guard}not.p p{logic}, p{rng.randint(0, 3)}")
+            else:
+                items.append(f"{guard}{rng.choice(PRED_LOGIC)} p{logic}, p{rng.randint(0, 3)}, "
+                             f"p{rng.randint(0, 3)}")
+        rng.shuffle(items)
+        body.append("{ " + " ; ".join(items) + " }")
+
+        if rng.random() < 0.3:
+            body.append(self.body_packet())
+
+        items = [f"{store_name} [r{STREAM_STORE}++{store_step}], "
+                 f"r{selected if store_size < 8 else rng.choice(PAIR_REGS)}"]
+        guarded_source = rng.choice([selected, loaded, rng.choice(DATA_REGS)])
+        if logic is not None and rng.random() < 0.6:
+            condition = self.condition(logic, False)
+        else:
+            tested = rng.randint(0, 3)
+            items.append(self.producer(tested))
+            condition = self.condition(tested, True)
+        items.append(f"{condition} {guarded_name} [r{STREAM_STORE}+{guarded_offset}], "
+                     f"r{guarded_source}")
+        rng.shuffle(items)
+        body.append("{ " + " ; ".join(items) + " }")
+
+        lines.extend("  " + packet for packet in body)
+        lines[-1] += " :endloop0"
+        return len(body) + 3
+
     # subroutines of levels 1 to 3, each calling only deeper ones
     def plan_calls(self, tid):
         rng = self.rng
@@ -629,6 +742,8 @@ class Generator:
             return self.brev_block(tid, lines, top=True)
         if shape == "calls":
             return self.call_site(tid, lines)
+        if shape == "stream":
+            return self.stream_block(tid, lines)
         if shape == "duplex" and rng.random() < 0.4:
             return self.duplex_block(tid, lines)
         packet = {"memops": self.memop_packet, "vector": self.xu_packet,
