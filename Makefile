@@ -118,7 +118,7 @@ pnr:
 .PHONY: gatesim
 NETLIST ?= $(BUILD)/synth/orfs/results/asap7/eel_core/base/1_2_yosys.v
 gatesim:
-	$(PYTHON) dv/gate/run.py --netlist $(NETLIST) --build $(BUILD)/gate
+	$(PYTHON) dv/gate/run.py --netlist $(NETLIST) --build $(BUILD)/gate --jobs $(JOBS)
 
 # mutation table
 .PHONY: mutants

@@ -2,15 +2,16 @@
 
 module tb_gate;
   import eel_pkg::*;
+  import tb_pkg::*;
 
-  localparam int unsigned ImemWords = 32'h4000;
-  localparam int unsigned TcmBytes = 32'h0004_0000;
-  localparam logic [31:0] L2Base = 32'h1000_0000;
-  localparam int unsigned L2Bytes = 32'h0010_0000;
+  localparam int unsigned ImemWords = ImemBytes / 4;
   localparam int unsigned ResetCycles = 10;
   localparam int unsigned AxiTimeout = 2000;
-  localparam int unsigned WakeHorizon = 32;
-  localparam int unsigned WakeDelayMax = 24;
+
+  // The netlist has no delays, so its outputs change in the time step of the
+  // rising edge. The testbench and the data model drive inputs at the falling
+  // edge and sample the outputs 2 ns later, once they have settled.
+  localparam int unsigned Settle = 2;
 
   localparam logic [AxiAddrW-1:0] RegSched = 'h004;
   localparam logic [AxiAddrW-1:0] ThreadBase = 'h400;
@@ -80,6 +81,16 @@ module tb_gate;
       .trace_o        (trace)
   );
 
+  gate_dmem #(
+      .Settle(Settle)
+  ) u_dmem (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (dmem_req),
+      .rsp_o (dmem_rsp),
+      .wake_o(dmem_wake)
+  );
+
   integer errors = 0;
   bit hung = 1'b0;
   integer cycle = 0;
@@ -91,36 +102,15 @@ module tb_gate;
     $display("GATE ERROR cycle %0d: %s", cycle, message);
   endtask
 
-  // random retries and wakes
-  integer seed = 1;
-  integer dretry_pct = 0;
-  integer iretry_pct = 0;
-  integer swake_pct = 0;
-  integer data_retries = 0;
-  integer fetch_retries = 0;
-  integer wakes_sent = 0;
-  integer spurious_wakes = 0;
-
-  function automatic bit chance(input integer pct);
-    return $unsigned($random(seed)) % 100 < pct;
-  endfunction
-
-  function automatic integer wake_delay();
-    integer roll;
-    roll = $unsigned($random(seed)) % 100;
-    if (roll < 25) return 1;
-    if (roll < 50) return 2;
-    return 3 + $unsigned($random(seed)) % (WakeDelayMax - 2);
-  endfunction
-
-  function automatic logic [63:0] noise();
-    return {$random(seed), $random(seed)};
-  endfunction
-
-  // The netlist has no delays, so its outputs change in the time step of the
-  // rising edge. The testbench drives its inputs at the falling edge and
-  // samples the outputs 2 ns later, once they have settled.
-  localparam int unsigned Settle = 2;
+  // injection
+  int unsigned seed = 1;
+  int unsigned dretry_pct = 0;
+  int unsigned iretry_pct = 0;
+  int unsigned swake_pct = 0;
+  int unsigned inject_threads = 32'hf;
+  int unsigned fetch_requests = 0;
+  int unsigned fetch_retries = 0;
+  int unsigned fetch_errors = 0;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -147,19 +137,24 @@ module tb_gate;
       for (int p = 0; p < NumPorts; p++) begin
         if ($isunknown(dmem_req[p].valid)) error($sformatf("dmem_req_o[%0d].valid is unknown", p));
       end
-      if ($isunknown(awready) || $isunknown(wready) || $isunknown(bvalid) || $isunknown(arready)
-          || $isunknown(rvalid)) begin
-        error($sformatf("AXI outputs unknown: awready %b wready %b bvalid %b arready %b rvalid %b",
-                        awready, wready, bvalid, arready, rvalid));
+      if ($isunknown({awready, wready, bvalid, arready, rvalid})) begin
+        error($sformatf(
+              "AXI outputs unknown: awready %b wready %b bvalid %b arready %b rvalid %b",
+              awready,
+              wready,
+              bvalid,
+              arready,
+              rvalid
+              ));
       end
-      if (errors > 20) begin
+      if (errors + u_dmem.errors > 20) begin
         $display("GATE FAIL");
         $finish;
       end
     end
   end
 
-  // instruction memory, answered two cycles after the request
+  // instruction memory, answered two cycles after the request, as tb_imem
   logic [31:0] imem_words[ImemWords];
   imem_rsp_t imem_stage[2];
 
@@ -172,159 +167,30 @@ module tb_gate;
     answer = '0;
     if (rst_n && imem_req.valid === 1'b1) begin
       answer.valid = 1'b1;
-      if ($isunknown(imem_req.addr)) begin
-        error($sformatf("fetch address %h is unknown", imem_req.addr));
-      end else if (imem_req.addr >= 4 * ImemWords) begin
+      answer.data  = {$urandom, $urandom, $urandom, $urandom};
+      fetch_requests++;
+      if ($isunknown(imem_req.addr) || $isunknown(imem_req.tid)) begin
+        error($sformatf(
+              "fetch request with unknown fields: tid %b addr %h", imem_req.tid, imem_req.addr));
         answer.code = RSP_ERROR;
-      end else if (chance(iretry_pct)) begin
+      end else if (imem_req.addr >= ImemBytes) begin
+        answer.code = RSP_ERROR;
+        fetch_errors++;
+      end else if (inject_threads[imem_req.tid] && chance(iretry_pct)) begin
         answer.code = RSP_RETRY;
-        answer.data = {noise(), noise()};
-        fetch_retries = fetch_retries + 1;
+        fetch_retries++;
       end else begin
         answer.code = RSP_OK;
-        answer.data = {imem_words[imem_req.addr[15:2]+3], imem_words[imem_req.addr[15:2]+2],
-                       imem_words[imem_req.addr[15:2]+1], imem_words[imem_req.addr[15:2]]};
+        answer.data = {
+          imem_words[imem_req.addr[15:2]+3],
+          imem_words[imem_req.addr[15:2]+2],
+          imem_words[imem_req.addr[15:2]+1],
+          imem_words[imem_req.addr[15:2]]
+        };
       end
     end
     imem_stage[1] = rst_n ? imem_stage[0] : '0;
     imem_stage[0] = answer;
-  end
-
-  // data memory, answered two cycles later with OK, ERROR when unmapped, or
-  // RETRY at random
-  logic [7:0] tcm[TcmBytes];
-  logic [7:0] l2[L2Bytes];
-  dmem_rsp_t [NumPorts-1:0] dmem_stage[2];
-
-  function automatic int unsigned size_bytes(input mem_size_e size);
-    case (size)
-      SZ_B: return 1;
-      SZ_H: return 2;
-      SZ_W: return 4;
-      default: return 8;
-    endcase
-  endfunction
-
-  function automatic bit mapped(input logic [31:0] addr, input int unsigned bytes);
-    if (addr + bytes <= TcmBytes) return 1'b1;
-    return addr >= L2Base && addr - L2Base + bytes <= L2Bytes;
-  endfunction
-
-  function automatic logic [7:0] read_byte(input logic [31:0] addr);
-    if (addr < TcmBytes) return tcm[addr];
-    return l2[addr-L2Base];
-  endfunction
-
-  task automatic write_byte(input logic [31:0] addr, input logic [7:0] data);
-    if (addr < TcmBytes) tcm[addr] = data;
-    else l2[addr-L2Base] = data;
-  endtask
-
-  // wakes by the cycle in which they are sent
-  logic [MaxThreads-1:0] wake_plan[WakeHorizon];
-
-  initial begin
-    foreach (wake_plan[i]) wake_plan[i] = '0;
-  end
-
-  always @(negedge clk) begin
-    dmem_rsp = rst_n ? dmem_stage[1] : '0;
-    dmem_wake = '0;
-    if (rst_n) begin
-      dmem_wake = wake_plan[cycle%WakeHorizon];
-      wakes_sent = wakes_sent + $countones(dmem_wake);
-      for (int t = 0; t < MaxThreads; t++) begin
-        if (chance(swake_pct)) begin
-          dmem_wake[t] = 1'b1;
-          spurious_wakes = spurious_wakes + 1;
-        end
-      end
-    end
-    wake_plan[cycle%WakeHorizon] = '0;
-  end
-
-  // The two requests of a cycle are decided together. A random retry is
-  // never given to a write-unlock, and any retry or error holds back a write
-  // on the other port. The loads of a cycle are served before its stores, so
-  // a packet reads memory as it was before its own stores.
-  always @(sample) begin
-    dmem_rsp_t port_answer;
-    dmem_rsp_t answer[NumPorts];
-    bit known[NumPorts];
-    bit blocked;
-    bit retried;
-    blocked = 1'b0;
-    retried = 1'b0;
-    for (int p = 0; p < NumPorts; p++) begin
-      dmem_req_t req;
-      req = dmem_req[p];
-      port_answer = '0;
-      known[p] = 1'b0;
-      if (rst_n && req.valid === 1'b1) begin
-        port_answer.valid = 1'b1;
-        // Icarus misreads $isunknown of a concatenation that holds an enum,
-        // so every field is tested on its own.
-        if ($isunknown(req.addr) || $isunknown(req.size) || $isunknown(req.we)
-            || $isunknown(req.lock) || $isunknown(req.unlock) || $isunknown(req.tid)) begin
-          error($sformatf("data request on port %0d with unknown fields: we %b size %b lock %b unlock %b tid %b addr %h",
-                          p, req.we, req.size, req.lock, req.unlock, req.tid, req.addr));
-          port_answer.code = RSP_ERROR;
-          blocked = 1'b1;
-        end else if (!mapped(req.addr, size_bytes(req.size))
-                     || ((req.lock || req.unlock) && req.addr >= TcmBytes)) begin
-          port_answer.code = RSP_ERROR;
-          blocked = 1'b1;
-        end else if (!req.unlock && chance(dretry_pct)) begin
-          port_answer.code = RSP_RETRY;
-          port_answer.rdata = noise();
-          blocked = 1'b1;
-          retried = 1'b1;
-          data_retries = data_retries + 1;
-        end else begin
-          port_answer.code = RSP_OK;
-          known[p] = 1'b1;
-        end
-      end
-      answer[p] = port_answer;
-    end
-
-    for (int p = 0; p < NumPorts; p++) begin
-      dmem_req_t req;
-      logic [63:0] data;
-      req = dmem_req[p];
-      port_answer = answer[p];
-      data = '0;
-      if (known[p] && req.we && blocked) begin
-        port_answer.code = RSP_RETRY;
-        port_answer.rdata = noise();
-        known[p] = 1'b0;
-      end else if (known[p] && !req.we) begin
-        for (int i = 0; i < size_bytes(req.size); i++) begin
-          data = data | (64'(read_byte(req.addr + i)) << (8 * i));
-        end
-        port_answer.rdata = data;
-      end
-      answer[p] = port_answer;
-    end
-
-    for (int p = 0; p < NumPorts; p++) begin
-      dmem_req_t req;
-      req = dmem_req[p];
-      if (known[p] && req.we) begin
-        for (int i = 0; i < size_bytes(req.size); i++) begin
-          write_byte(req.addr + i, 8'(req.wdata >> (8 * i)));
-        end
-      end
-    end
-
-    // both requests of a cycle belong to one thread
-    if (retried) begin
-      dmem_req_t req;
-      req = dmem_req[0].valid === 1'b1 ? dmem_req[0] : dmem_req[1];
-      wake_plan[(cycle+wake_delay())%WakeHorizon][req.tid] = 1'b1;
-    end
-    dmem_stage[1] = rst_n ? dmem_stage[0] : '0;
-    dmem_stage[0] = {answer[1], answer[0]};
   end
 
   // AXI master, a transfer completes at the rising edge after a sample that
@@ -391,7 +257,7 @@ module tb_gate;
     end
     @(negedge clk);
     arvalid = 1'b0;
-    rready = 1'b1;
+    rready  = 1'b1;
     forever begin
       @(sample);
       if (rvalid === 1'b1) break;
@@ -409,7 +275,8 @@ module tb_gate;
     rready = 1'b0;
   endtask
 
-  function automatic logic [AxiAddrW-1:0] thread_reg(input int tid, input logic [AxiAddrW-1:0] offset);
+  function automatic logic [AxiAddrW-1:0] thread_reg(input int tid,
+                                                     input logic [AxiAddrW-1:0] offset);
     return ThreadBase + AxiAddrW'(tid * 'h200) + offset;
   endfunction
 
@@ -434,42 +301,22 @@ module tb_gate;
     integer file;
     integer tid;
     logic [31:0] addr;
-    logic [31:0] word;
     for (int i = 0; i < ImemWords; i++) imem_words[i] = 32'h0;
-    for (int i = 0; i < TcmBytes; i++) tcm[i] = 8'h00;
-    for (int i = 0; i < L2Bytes; i++) l2[i] = 8'h00;
     $readmemh({dir, "/imem.hex"}, imem_words);
-    file = $fopen({dir, "/dmem.txt"}, "r");
-    if (file == 0) begin
-      error("no dmem.txt");
-      return;
-    end
-    while ($fscanf(file, "%h %h\n", addr, word) == 2) begin
-      for (int i = 0; i < 4; i++) write_byte(addr + i, word[8*i+:8]);
-    end
-    $fclose(file);
+    u_dmem.clear();
+    u_dmem.load({dir, "/dmem.txt"});
     file = $fopen({dir, "/threads.txt"}, "r");
     if (file == 0) begin
       error("no threads.txt");
       return;
     end
-    while ($fscanf(file, "%d %h\n", tid, addr) == 2) begin
-      started[tid] = 1'b1;
+    while ($fscanf(
+        file, "%d %h\n", tid, addr
+    ) == 2) begin
+      started[tid]  = 1'b1;
       start_pc[tid] = addr;
     end
     $fclose(file);
-  endtask
-
-  task automatic dump_memory();
-    logic [31:0] word;
-    for (int i = 0; i < TcmBytes; i += 4) begin
-      word = {tcm[i+3], tcm[i+2], tcm[i+1], tcm[i]};
-      if (word !== 32'h0) $fdisplay(out_file, "M %08h %08h", i, word);
-    end
-    for (int i = 0; i < L2Bytes; i += 4) begin
-      word = {l2[i+3], l2[i+2], l2[i+1], l2[i]};
-      if (word !== 32'h0) $fdisplay(out_file, "M %08h %08h", L2Base + i, word);
-    end
   endtask
 
   // halt every started thread and read its PC and the registers listed in
@@ -492,7 +339,9 @@ module tb_gate;
       error("no read file");
       return;
     end
-    while (!hung && $fscanf(file, "%d %h %s\n", tid, offset, name) == 3) begin
+    while (!hung && $fscanf(
+        file, "%d %h %s\n", tid, offset, name
+    ) == 3) begin
       axi_read(thread_reg(tid, offset), value);
       $fdisplay(out_file, "T%0d %0s=%08h", tid, name, value);
     end
@@ -502,7 +351,6 @@ module tb_gate;
   initial begin
     rst_n = 1'b0;
     irq = '0;
-    dmem_wake = '0;
     awvalid = 1'b0;
     awaddr = '0;
     wvalid = 1'b0;
@@ -514,8 +362,13 @@ module tb_gate;
     rready = 1'b0;
     foreach (started[t]) started[t] = 1'b0;
 
-    if (!$value$plusargs("dir=%s", dir) || !$value$plusargs("out=%s", out_name)
-        || !$value$plusargs("reads=%s", reads_name)) begin
+    if (!$value$plusargs(
+            "dir=%s", dir
+        ) || !$value$plusargs(
+            "out=%s", out_name
+        ) || !$value$plusargs(
+            "reads=%s", reads_name
+        )) begin
       $display("GATE FAIL +dir, +out and +reads are required");
       $finish;
     end
@@ -525,6 +378,15 @@ module tb_gate;
     void'($value$plusargs("dretry=%d", dretry_pct));
     void'($value$plusargs("iretry=%d", iretry_pct));
     void'($value$plusargs("swake=%d", swake_pct));
+    void'($value$plusargs("inject_threads=%h", inject_threads));
+    if (dretry_pct > 100 || iretry_pct > 100 || swake_pct > 100) begin
+      $display("GATE FAIL a percentage is above 100");
+      $finish;
+    end
+    void'($urandom(seed));
+    u_dmem.retry_pct = dretry_pct;
+    u_dmem.spurious_pct = swake_pct;
+    u_dmem.inject_mask = MaxThreads'(inject_threads);
     out_file = $fopen(out_name, "w");
     load_image();
 
@@ -548,12 +410,22 @@ module tb_gate;
 
     // results through the debug window and the memory
     read_registers();
-    dump_memory();
+    u_dmem.dump(out_file);
     $fclose(out_file);
     $display("GATE INFO finished at cycle %0d", cycle);
-    $display("GATE INFO retries data %0d fetch %0d, wakes %0d, spurious wakes %0d", data_retries,
-             fetch_retries, wakes_sent, spurious_wakes);
-    if (errors == 0) $display("GATE PASS cycles=%0d", cycle);
+    $display("GATE INFO fetch requests=%0d retries=%0d errors=%0d", fetch_requests, fetch_retries,
+             fetch_errors);
+    $display("GATE INFO dmem requests=%0d bank_retries=%0d lock_retries=%0d l2_misses=%0d",
+             u_dmem.stat_requests, u_dmem.stat_bank_retries, u_dmem.stat_lock_retries,
+             u_dmem.stat_l2_misses);
+    $display("GATE INFO dmem random_retries=%0d held_writes=%0d errors=%0d merged_reads=%0d",
+             u_dmem.stat_random_retries, u_dmem.stat_held_writes, u_dmem.stat_errors,
+             u_dmem.stat_merged_reads);
+    $display("GATE INFO dmem locks=%0d unlocks=%0d wakes=%0d spurious_wakes=%0d", u_dmem.stat_locks,
+             u_dmem.stat_unlocks, u_dmem.stat_wakes, u_dmem.stat_spurious_wakes);
+    $display("GATE INFO dmem l2_miss_threads=%h lock_retry_threads=%h", u_dmem.l2_miss_threads,
+             u_dmem.lock_retry_threads);
+    if (errors + u_dmem.errors == 0) $display("GATE PASS cycles=%0d", cycle);
     else $display("GATE FAIL");
     $finish;
   end
