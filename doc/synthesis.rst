@@ -1036,11 +1036,11 @@ Gate-level check
 ``make gatesim`` runs top-level tests on the netlist of ``make synth``
 (``NETLIST`` selects another netlist). ``dv/gate/run.py`` compiles the netlist
 with the ASAP7 standard-cell models of the platform (``verilog/stdcell``, RVT,
-typical corner) and the testbench ``dv/gate/tb_gate.sv`` in Icarus Verilog
-once. For every run of its list it then assembles the case, runs the
-instruction-set simulator, runs the testbench and compares the results with
-the simulator. The netlist is never committed, and the runs are not part of
-CI.
+typical corner), the testbench ``dv/gate/tb_gate.sv`` and its data memory
+model ``dv/gate/gate_dmem.sv`` in Icarus Verilog once. For every run of its
+list it then assembles the case, runs the instruction-set simulator, runs the
+testbench and compares the results with the simulator. It runs ``JOBS`` runs
+at a time. The netlist is never committed, and the runs are not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -1048,41 +1048,87 @@ CI.
    * - Case
      - Mode
      - Seed
-     - Data retry rate
-     - Fetch retry rate
-     - Spurious wake rate
-   * - ``four_threads``
+     - Data, fetch retry rate, spurious wake rate
+     - Events required of the data model
+   * - ``k_fir``
      - 0
      - 1
-     - 0
-     - 0
-     - 0
-   * - ``four_threads``
+     - none
+     - none
+   * - ``k_fir``
      - 1
-     - 13
-     - 10 %
-     - 10 %
-     - 2 %
+     - 12
+     - 10 %, 10 %, 2 %
+     - none
    * - ``k_sad``
      - 0
      - 11
-     - 10 %
-     - 10 %
-     - 2 %
+     - 10 %, 10 %, 2 %
+     - none
    * - ``k_sad``
      - 1
      - 12
-     - 10 %
-     - 10 %
-     - 2 %
+     - 10 %, 10 %, 2 %
+     - none
+   * - ``c_memop_shared``
+     - 0
+     - 11
+     - 10 %, 10 %, 2 %
+     - A retry on a locked bank, in at least two threads
+   * - ``c_memop_shared``
+     - 1
+     - 12
+     - 10 %, 10 %, 2 %
+     - As in mode 0
+   * - ``c_replay_other_thread``
+     - 0
+     - 11
+     - 10 %, 10 %, 2 %
+     - A bank conflict retry and an L2 miss
+   * - ``c_replay_other_thread``
+     - 1
+     - 12
+     - 10 %, 10 %, 2 %
+     - As in mode 0
+   * - ``soak_9``
+     - 0
+     - 11
+     - 10 %, 10 %, 2 %
+     - L2 misses in at least three threads and a retry on a locked bank
+   * - ``soak_9``
+     - 1
+     - 12
+     - 10 %, 10 %, 2 %
+     - As in mode 0
+   * - ``four_threads``
+     - 0
+     - 1
+     - none
+     - none
+   * - ``four_threads``
+     - 1
+     - 13
+     - 10 %, 10 %, 2 %
+     - none
 
-``four_threads`` runs independent programs on all four threads, with loads,
-stores, byte accesses and a memop. ``k_sad`` runs one thread whose inner loop
-pairs two doubleword loads in D0 and D1 with two ``vrsad`` in X0 and X1, at
-every byte offset of the reference rows, so that most loads span two banks,
-and stores one result per pass. The options ``--case``, ``--mode``,
-``--seed``, ``--dretry``, ``--iretry`` and ``--swake`` of ``dv/gate/run.py``
-replace the list with a single run.
+``k_fir`` runs ``vfir`` in X0 and X1 beside doubleword loads and stores on
+all four threads. ``k_sad`` runs one thread whose inner loop pairs two
+doubleword loads in D0 and D1 with two ``vrsad`` in X0 and X1, at every byte
+offset of the reference rows. ``c_memop_shared`` has two threads adding to
+one word with memops while a third runs memops of every operation and size on
+another word of the same bank, so the threads retry on each other's locks and
+are woken by the write-unlock. ``c_replay_other_thread`` answers one port of a
+packet RETRY (a bank conflict between the ports or an L2 miss) while two
+other threads load on both ports right behind it, so the replay must return
+the data kept from the first answer. ``soak_9`` is the random program of
+``make soak`` for seed 9 (memops, shared-word memops, vector and duplex
+packets, an L2 line per thread), which ``dv/gate/run.py`` writes with
+``randprog.py`` and the options of its shape. Its four threads miss in L2
+and retry on the locks of the shared words. ``four_threads`` runs
+independent programs on all four threads, with loads, stores, byte accesses
+and a memop. The options ``--case``, ``--mode``, ``--seed``, ``--dretry``,
+``--iretry``, ``--swake`` and ``--need`` of ``dv/gate/run.py`` replace the
+list with a single run.
 
 The netlist has no delays and the cell models hold no initial value, so every
 flop starts at X and only reset brings the control state to a known value.
@@ -1090,25 +1136,31 @@ The testbench holds ``rst_ni`` low for 10 cycles, drives every input at the
 falling clock edge and samples the outputs 2 ns later. Icarus ignores the
 timing checks of the cell models and warns about them.
 
-Both memory models answer every request two cycles later. A fetch is answered
-RETRY at the fetch retry rate, and ERROR above the 64 KB of instruction
-memory. The two data requests of a cycle are decided together. An unmapped
-request and a memop outside the TCM are answered ERROR. Any other request
-except a write-unlock is answered RETRY at the data retry rate, and a write
-beside a RETRY or an ERROR is held back and answered RETRY. The loads of a
-cycle are served before its stores. A cycle with a random retry is followed by
-a wake of its thread 1 cycle later (25 %), 2 cycles later (25 %) or 3 to 24
-cycles later, and every thread gets a spurious wake at the given rate per
-cycle. The data of a RETRY response is random. The model has no bank
-conflicts, L2 misses or locks, so a case in which several threads use memops
-on one bank is not suited to it.
+Both memory models answer every request two cycles later. The fetch model is
+that of ``tb_imem``: a fetch is answered RETRY at the fetch retry rate, and
+ERROR above the 64 KB of instruction memory. The data model implements the
+rules of ``tb_dmem`` (``doc/interface.rst``, Data ports), with the constants
+and random distributions of ``tb_pkg``: eight TCM banks of 64-bit rows, bank
+conflicts between the ports, L2 lines of 64 bytes that are filled 4 to 40
+cycles after their first miss, bank locks from a lock-read to its
+write-unlock, random retries at the data retry rate, writes held back beside
+a failed request, and the wakes of each retry with the delays of
+``tb_dmem``. It is written again for Icarus, which cannot compile
+``tb_dmem`` (functions with output arguments, members of indexed packed
+arrays) or ``tb_imem`` (part selects of struct members), and which crashes
+on the initialized local variable of ``wake_delay`` in ``tb_pkg`` and on
+local unpacked arrays in automatic functions. The random streams of Icarus
+and Verilator differ, so a seed does not give the same retries in both
+simulators.
 
 After reset the testbench writes SCHED with the mode, writes PC and
 CTRL.start of every thread of the image, and polls STATE until each thread is
 WAITING. It then halts each thread, reads its PC, and reads through the debug
 window every register that the thread writes in the simulator log together
 with R0, SCHED (C17) and TID (C18). Finally it writes every non-zero word of
-the TCM and the L2.
+the TCM and the L2. A case with an ``irq``, ``ctl``, ``debug``,
+``debug_write``, ``step``, ``resume``, ``perf_clear`` or ``resv`` key is not
+run, because the testbench drives none of them.
 
 .. list-table::
    :header-rows: 1
@@ -1120,8 +1172,13 @@ the TCM and the L2.
        ``s_axi_rvalid_o`` in every cycle from the end of reset
      - Known (0 or 1)
    * - Address, size, write enable, lock, unlock and thread of every data
-       request, address of every fetch request
+       request, address and thread of every fetch request
      - Known
+   * - Memops, as checked by the data model
+     - No write-unlock without the lock of its bank, at another address or
+       other than 4 cycles after its lock-read, no lock-read served while
+       its bank is locked, no lock held longer, no write-unlock beside a
+       failed request, and as many write-unlocks as lock-reads
    * - Every AXI transfer
      - Completes within 2000 cycles with OKAY
    * - Every started thread
@@ -1130,37 +1187,34 @@ the TCM and the L2.
      - The next PC of the thread's last record in the simulator log
    * - Registers read through the debug window
      - The simulator's state after the thread's last record, SCHED equal to
-       the mode and TID equal to the thread number
+       the mode and TID equal to the thread number, except the registers of
+       ``mask_reg``
    * - Memory words
-     - The image with the stores of the simulator log applied
+     - The image with the stores of the simulator log applied, except the
+       words of ``mask_store``, which must hold the values of
+       ``expect_word``
    * - Outputs of a kernel case (``check`` key)
      - The NumPy model of ``dv/kernels`` applied to the inputs of the image
-   * - Injection, as counted by the testbench
-     - At least one data retry and one wake when the data retry rate is not
-       zero, and one fetch retry when the fetch retry rate is not zero
+   * - Injection, as counted by the models
+     - At least one random data retry and one wake when the data retry rate
+       is not zero, one fetch retry when the fetch retry rate is not zero,
+       and the events of the list
 
-The list was run on the netlist of the closing synthesis (275577 cells,
-trace off), each run as its own ``dv/gate/run.py --case`` with the case, mode,
-seed and rates of the list, so that the four ran side by side, and every run
-passed with the figures below. The same list on the netlist before the two
-interrupt entry changes (275516 cells), ``make gatesim`` on the netlist before
-the earlier fix of the entry micro-op (275526 cells), and the same list on the netlists before
-the S select and the R packet register moved (279498 and 279297 cells), gave
-the same figures. ``k_fir`` (four threads,
-each with ``vfir`` in X0 and X1 beside doubleword loads and stores) was run
-on the netlist of 279297 cells alone in mode 1 with seed 12 and the rates of the
-``k_sad`` runs, using ``--case``. It took 70 minutes on a loaded machine, so
-it is not in the list, and it has not been run in mode 0. Icarus compiles the netlist in under a
-minute and then simulates 130 to 260 cycles a minute, depending on the case
-and the load of the machine, with 1.3 GB of memory. The netlists of the core
-before the area changes and before the restructure passed ``four_threads`` in
-both modes without injection.
+The list was run as ``make gatesim JOBS=2`` runs it, on the netlist of the
+current sources (275577 cells, trace off), two runs at a time beside other
+work that kept the load of the eight-core machine at 11 to 15. Every run passed, with
+the figures below, and the list took 3089 s (52 minutes), most of it in the
+two ``k_fir`` runs side by side. Icarus compiles the netlist in under a
+minute and then simulates 240 to 400 cycles a minute, depending on the case
+and the load, with 1.3 GB of memory per run. The RTL runs of the five cases
+(``dv/run_tests.py``) pass on the same sources, and ``soak_9`` passes its
+nine runs of ``dv/run_tests.py --soak 1 --soak-first 9``.
 
 The cycles are counted from the start of reset. A thread is seen WAITING by
 polling about every 10 cycles, so that figure can be up to about 20 cycles
-late, and the run ends after the register reads. The retries are those of the
-data ports (counting each port), those of the fetch port, and the wakes sent
-for them, without the spurious wakes.
+late, and the run ends after the register reads. Retries are counted per
+port, and the random data retries do not include the writes held back beside
+a retry.
 
 .. list-table::
    :header-rows: 1
@@ -1169,40 +1223,112 @@ for them, without the spurious wakes.
      - Mode
      - Last thread WAITING
      - End
-     - Data, fetch retries, wakes
+     - Bank, lock, L2 and random data retries
+     - Fetch retries
+     - Wall time
      - Result
-   * - ``four_threads``
+   * - ``k_fir``
      - 0
-     - 256
-     - 764
-     - none
-     - Pass. Every control output is known from the first cycle after reset,
-       and the PCs, the registers the threads write and the memory words
-       match the simulator.
-   * - ``four_threads``
+     - 4496
+     - 6204
+     - 0, 0, 0, 0
+     - 0
+     - 1480 s
+     - Pass, and the 1024 output words match the NumPy model. The two loads of
+       a packet share a row 260 times and are merged.
+   * - ``k_fir``
      - 1
-     - 256
-     - 764
-     - 3, 3, 3
-     - Pass, as in mode 0. The case is short, so it sees few retries.
+     - 7496
+     - 9204
+     - 0, 0, 0, 575
+     - 746
+     - 2266 s
+     - Pass, as in mode 0, with 48 writes held back beside a retry.
    * - ``k_sad``
      - 0
-     - 1582
-     - 2053
-     - 35, 36, 32
+     - 1562
+     - 2033
+     - 0, 0, 0, 34
+     - 28
+     - 322 s
      - Pass, and the 33 output words match the NumPy model.
    * - ``k_sad``
      - 1
-     - 1642
-     - 2113
-     - 60, 57, 56
+     - 1372
+     - 1845
+     - 0, 0, 0, 38
+     - 34
+     - 304 s
      - Pass, as in mode 0.
-   * - ``k_fir``
+   * - ``c_memop_shared``
+     - 0
+     - 838
+     - 1171
+     - 0, 57, 0, 9
+     - 29
+     - 187 s
+     - Pass. All three threads retry on a locked bank, 62 lock-reads are each
+       followed by their write-unlock, and the shared word ends at 0x32.
+   * - ``c_memop_shared``
      - 1
-     - 7346
-     - 9052
-     - 556, 741, 548
-     - Pass, and the 1024 output words match the NumPy model.
+     - 748
+     - 1083
+     - 0, 46, 0, 3
+     - 28
+     - 191 s
+     - Pass, as in mode 0.
+   * - ``c_replay_other_thread``
+     - 0
+     - 918
+     - 1515
+     - 20, 0, 10, 39
+     - 45
+     - 265 s
+     - Pass. The L2 misses fall in one thread, and 81 pairs of reads are
+       merged.
+   * - ``c_replay_other_thread``
+     - 1
+     - 728
+     - 1327
+     - 17, 0, 10, 32
+     - 46
+     - 214 s
+     - Pass, as in mode 0.
+   * - ``soak_9``
+     - 0
+     - 666
+     - 1904
+     - 0, 3, 15, 13
+     - 36
+     - 286 s
+     - Pass. All four threads miss in L2, three retry on a locked bank, and the
+       three shared words end at the values of the program.
+   * - ``soak_9``
+     - 1
+     - 586
+     - 1824
+     - 0, 5, 16, 13
+     - 35
+     - 293 s
+     - Pass, as in mode 0.
+   * - ``four_threads``
+     - 0
+     - 266
+     - 772
+     - 0, 3, 0, 0
+     - 0
+     - 122 s
+     - Pass. Threads 2 and 3 retry on a locked bank. Every control output is
+       known from the first cycle after reset.
+   * - ``four_threads``
+     - 1
+     - 256
+     - 764
+     - 0, 2, 0, 5
+     - 3
+     - 124 s
+     - Pass, as in mode 0.
 
-Before the list held the retry runs, ``four_threads`` also passed alone in
-mode 1 without injection, with the run ending at cycle 732.
+Before the data model had bank conflicts, L2 misses and locks, ``four_threads``
+and ``k_sad`` passed in both modes on this netlist and on the netlists before
+it, and ``k_fir`` passed on the netlist of 279297 cells in mode 1 alone.

@@ -79,7 +79,7 @@ make lint test elab formal coverage mutants
 | `make synth` | Synthesis of the full-size core on ASAP7 with the trace off and timing at the slow corner (`doc/synthesis.rst`), outside CI |
 | `make synth-unit UNIT=... PARAMS=...` | The same for one unit alone, outside CI |
 | `make pnr` | Layout with the OpenROAD flow unit by unit from one `syn/config.mk` and one SDC, `eel_regfile` at 2 threads and 16 registers beside its largest bypass port (`eel_bypass`) alone, `eel_fetch` at one thread beside its S select and R register (`eel_fetch_issue`) alone at four threads, every other unit at full size, both corners (`doc/synthesis.rst`), outside CI |
-| `make gatesim` | The netlist of `make synth` in Icarus Verilog with the ASAP7 cell models, started from X, running `four_threads` and `k_sad` in both modes, with data and fetch retries in three of the four runs, checked against the ISS through memory and debug-window reads and against the NumPy model, outside CI |
+| `make gatesim` | The netlist of `make synth` in Icarus Verilog with the ASAP7 cell models, started from X, running `k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, the soak program of seed 9 and `four_threads` in both modes, with a data memory model that has the bank conflicts, L2 misses and locks of the core testbench's, and data and fetch retries in ten of the twelve runs, checked against the ISS through memory and debug-window reads and against the NumPy model, outside CI (`doc/synthesis.rst`) |
 
 The Murphi models need `rumur`, which Debian serves under that name.
 
@@ -152,7 +152,7 @@ against the ISS modelling two threads.
 | Interrupt latency of the reserved thread, line to first handler packet | at most 12 cycles | 9 cycles, the worst of 36 interrupts (9 in both modes); 12 cycles by the worst case worked out in `doc/microarchitecture.rst` (Interrupts) for both modes, checked by `IrqLatency` in every run; not met by one cycle when the reserved thread issues a `wait` in the cycle after its line rises (`i_irq_wait_line_drop`, known issues) | `make measure` (`i_irq_latency`) |
 | Clock on ASAP7 at the slow corner, full core with the trace off | 2.5 ns | met: worst setup slack +77.9 ps with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load, no failing endpoint, no input-to-output path | `make synth` |
 | Layout of each unit, both corners, no DRC violation, no negative setup or hold slack | every unit | not met: `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched` and `eel_fetch_issue` pass at both corners on the current sources (worst setup +46.1 ps at WC and worst hold +2.1 ps at BC, both in `eel_flow`); `eel_bypass` is routed with no violation in the flow's report (+30.4 ps) but its per-corner check did not finish; `eel_fetch` at one thread has not finished a layout and `eel_regfile` has not been laid out | `make pnr` |
-| Gate-level check of the synthesized netlist from X in Icarus | one top-level test | `four_threads` and `k_sad` pass in both modes, three of the four runs with data and fetch retries, every control output known after reset | `make gatesim` |
+| Gate-level check of the synthesized netlist from X in Icarus | one top-level test | 12 of 12 runs pass (`k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, `soak_9` and `four_threads` in both modes, ten with data and fetch retries, with bank conflicts, L2 misses and lock retries), every control output known after reset, 52 minutes with two jobs | `make gatesim` |
 | Cells at full size with the trace off | about 240k | 275.6k, per unit below | `make synth` |
 
 | Unit | Cells (`make synth`) | Budget |
@@ -242,10 +242,14 @@ unit, which the layout item below does not meet.
   testbench, because the instruction memory model of the core testbench
   answers ERROR by address only.
 - The `$isunknown` assertions on the ports cannot fail under Verilator, which
-  simulates two states, so known control outputs are checked only by the
-  gate-level runs in Icarus (`make gatesim`). The gate-level memory model has
-  no bank conflicts, L2 misses or locks, and `k_fir` has been run on the
-  netlist in one mode only, outside the list of `make gatesim`.
+  simulates two states, so known control outputs are checked only by the twelve
+  gate-level runs in Icarus (`make gatesim`). They include bank conflicts, L2
+  misses in all four threads of one program, lock retries of several threads and
+  `k_fir` in both modes, but no interrupt, control test, reservation or reset in
+  mid-traffic. Their data memory model is a second implementation of the rules
+  of `tb_dmem`, because Icarus cannot compile `tb_dmem`, and the random streams
+  of the two simulators differ, so a gate-level run does not repeat the retries
+  of the RTL run with the same seed.
 - The protocol and replay models leave out parts of the design, which
   `doc/models.rst` lists. Neither model has cycles or turns, so the entry hold
   is modelled but the 12-cycle latency it protects is not, and the run with the
