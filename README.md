@@ -84,7 +84,7 @@ sources where that document gives earlier ones.
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make measure` |
 | Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +77.9 ps, 0 of 23943 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load | `make synth` (`doc/synthesis.rst`) |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. Eight of the nine layout units pass at both corners: `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched`, `eel_fetch_issue`, `eel_bypass` and `eel_fetch` at one thread (worst setup +30.3 ps at WC in `eel_bypass`, worst hold +2.1 ps at BC in `eel_flow`). `eel_regfile` at two threads and 16 registers has not passed | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
-| Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | `four_threads` and `k_sad` pass in both modes, three of the four runs with data and fetch retries, every control output known after reset, on the netlist of 275577 cells | `make gatesim` (its four runs started one at a time with `dv/gate/run.py --case`, `doc/synthesis.rst`) |
+| Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | 12 of 12 runs pass (`k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, `soak_9` and `four_threads` in both modes, ten with data and fetch retries, with bank conflicts, L2 misses and lock retries), every control output known after reset, 52 minutes with two jobs, on the netlist of 275577 cells | `make gatesim` (its four runs started one at a time with `dv/gate/run.py --case`, `doc/synthesis.rst`) |
 | Cells of `eel_fetch`: 30000 | 84563, over | `make synth` |
 | Cells of `eel_sched`: 10000 | 4177 | `make synth` |
 | Cells of `eel_regfile`: 110000 | 95986 | `make synth` |
@@ -154,10 +154,14 @@ unit, which the layout item below does not meet.
   testbench, because the instruction memory model of the core testbench
   answers ERROR by address only.
 - The `$isunknown` assertions on the ports cannot fail under Verilator, which
-  simulates two states, so known control outputs are checked only by the
-  gate-level runs in Icarus (`make gatesim`). The gate-level memory model has
-  no bank conflicts, L2 misses or locks, and `k_fir` has been run on the
-  netlist in one mode only, outside the list of `make gatesim`.
+  simulates two states, so known control outputs are checked only by the twelve
+  gate-level runs in Icarus (`make gatesim`). They include bank conflicts, L2
+  misses in all four threads of one program, lock retries of several threads and
+  `k_fir` in both modes, but no interrupt, control test, reservation or reset in
+  mid-traffic. Their data memory model is a second implementation of the rules
+  of `tb_dmem`, because Icarus cannot compile `tb_dmem`, and the random streams
+  of the two simulators differ, so a gate-level run does not repeat the retries
+  of the RTL run with the same seed.
 - The protocol and replay models leave out parts of the design, which
   `doc/models.rst` lists. Neither model has cycles or turns, so the entry hold
   is modelled but the 12-cycle latency it protects is not, and the run with the
@@ -202,7 +206,7 @@ make lint test elab formal coverage mutants
 | `make synth` | Synthesis of the full-size core on ASAP7 with the trace off and timing at the slow corner (`doc/synthesis.rst`), outside CI |
 | `make synth-unit UNIT=... PARAMS=...` | The same for one unit alone, outside CI |
 | `make pnr` | Layout with the OpenROAD flow unit by unit from one `syn/config.mk` and one SDC, `eel_regfile` at 2 threads and 16 registers beside its largest bypass port (`eel_bypass`) alone, `eel_fetch` at one thread beside its S select and R register (`eel_fetch_issue`) alone at four threads, every other unit at full size, both corners (`doc/synthesis.rst`), outside CI |
-| `make gatesim` | The netlist of `make synth` in Icarus Verilog with the ASAP7 cell models, started from X, running `four_threads` and `k_sad` in both modes, with data and fetch retries in three of the four runs, checked against the ISS through memory and debug-window reads and against the NumPy model, outside CI |
+| `make gatesim` | The netlist of `make synth` in Icarus Verilog with the ASAP7 cell models, started from X, running `k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, the soak program of seed 9 and `four_threads` in both modes, with a data memory model that has the bank conflicts, L2 misses and locks of the core testbench's, and data and fetch retries in ten of the twelve runs, checked against the ISS through memory and debug-window reads and against the NumPy model, outside CI (`doc/synthesis.rst`) |
 
 The Murphi models need `rumur`, which Debian serves under that name.
 
