@@ -97,14 +97,13 @@ sources where that document gives earlier ones.
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (764 points), branches 100.0% (850 points), all 38 test-plan and 12 RTL cover points hit | `make coverage` (`doc/coverage.rst`) |
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed, 1 proved equivalent with eqy, none waived, on the sources after the area changes of `eel_ctl` and `eel_xu` | `make mutants` (`doc/mutants.rst`) |
 | Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 28 of 28 runs give their expected result, the registered W decision, the reserved thread's interrupt entry and the entry hold included | `make model` (`doc/models.rst`) |
-| Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | 1600 programs in eighteen shapes, 13867 runs, 1 failed (`soak_7000235`, reduced to `i_irq_dropped_line_park`). 133 programs of the two interrupt shapes alone, 1130 runs, 1 failed (`soak_7002376`, reduced to `i_irq_wait_line_drop`). Both failures are 13-cycle latencies with no data corruption or hang. Run on the sources with the `eel_flow` part of the entry micro-op change and before its `eel_sched` part | `make soak SOAK_FIRST=7000000 SOAK_SEEDS=200` in 8 steps, the 133 programs one at a time with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
+| Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | 2760 new programs, 360 in eighteen shapes and 2400 in twenty (streaming loops with post-increment, `mux`, `combine` and predicate logic added), 23880 runs, 3 failed, all 13-cycle `IrqLatency` stops of the two forms fixed since (a `wait` in the cycle after the rise, and a line dropped before its entry). The three failing programs pass all their runs on the current sources. No run differed from the ISS, hung or showed an X. The earlier campaigns (1600 and 133 programs, each with one such failure) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=8000000 SOAK_SEEDS=180` twice and `make soak SOAK_FIRST=8100000 SOAK_SEEDS=200` in twelve steps, the reruns with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
 | CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 49 minutes on two cores, beside layout runs on the other cores | `.ci/run` |
 
 The four performance figures were confirmed with `make measure JOBS=2` on
 the current sources (15 passed, 0 failed). The stage-by-stage slack of
 `make synth`, the per-unit layout figures and the gate-level cycle counts are
-in `doc/synthesis.rst`, and the earlier soak campaigns (2560 and 160 programs
-in sixteen shapes) in `dv/tb/README.rst`.
+in `doc/synthesis.rst`, and the earlier soak campaigns in `dv/tb/README.rst`.
 
 ## Known issues
 
@@ -199,7 +198,7 @@ make lint test elab formal coverage mutants
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make model` | The Murphi models (needs the Debian package `rumur`), outside CI |
 | `make measure` | Only the measurement runs, printing one `RESULT` line each |
-| `make soak SOAK_FIRST=N SOAK_SEEDS=M` | M random programs from seed N in more shapes (memops, memops of several threads on shared words, XU operations, duplex packets, nested and register-counted loops, circular and bit-reversed addressing, calls nested three deep, interrupts, one to four threads), each run in both modes with injection, control traffic and resets and compared with the ISS (`dv/tb/README.rst`), outside CI |
+| `make soak SOAK_FIRST=N SOAK_SEEDS=M` | M random programs from seed N in more shapes (memops, memops of several threads on shared words, XU operations, duplex packets, nested and register-counted loops, circular and bit-reversed addressing, calls nested three deep, interrupts, streaming loops with post-increment, `mux`, `combine` and predicate logic, one to four threads), each run in both modes with injection, control traffic and resets and compared with the ISS (`dv/tb/README.rst`), outside CI |
 | `make formal` | SymbiYosys proofs at two threads and eight registers of the reservation bound, the scoreboard and commit atomicity (`doc/formal.rst`) |
 | `make coverage` | Line, branch and cover-point coverage over the unit and top-level tests (`doc/coverage.rst`) |
 | `make mutants` | The mutation table of one-line RTL faults, each planted in a copy of the RTL (`doc/mutants.rst`) |
