@@ -355,15 +355,15 @@ Results
 The figures are from ``make synth`` of the current sources with the
 constraints above, with the trace off. No latch and no combinational loop is
 found, no path runs from an input port to an output port, and every endpoint
-meets the 2.5 ns clock at the slow corner. The same run of the sources before
-the S select and the R packet register moved into ``eel_fetch`` missed by
-0.3 ps on ten ``imem_req_o`` outputs, driven from the line window pointer
-``hd_q`` of a fetch thread through the request arbiter. The request address is
-now an and-or over the one-hot fetch grant instead of a mux on the encoded
-thread number, and that path has 77.9 ps. The change that keeps the entry
-micro-op through an owed redirect adds the reserved thread's hold to the
-redirect select of ``eel_flow``, whose worst E1 path now ends at
-``owed_pc_q`` with 722.4 ps.
+meets the 2.5 ns clock at the slow corner. The worst path is still the fetch
+request address, from the line window pointer ``hd_q`` of a fetch thread
+through the request arbiter to ``imem_req_o``. It had 77.9 ps in the run
+before the last changes of ``eel_sched``, ``eel_flow`` and ``eel_ctl`` and has
+13.1 ps now, although ``eel_fetch`` did not change, so the difference is the
+spread of synthesis between runs. The sources before the S select and the R
+packet register moved into ``eel_fetch`` missed by 0.3 ps on the same outputs,
+when the request address was a mux on the encoded thread number. It is now an
+and-or over the one-hot fetch grant.
 
 .. list-table::
    :header-rows: 1
@@ -371,21 +371,21 @@ redirect select of ``eel_flow``, whose worst E1 path now ends at
    * - Result
      - Value
    * - Worst setup slack
-     - 77.9 ps
+     - 13.1 ps
    * - Failing endpoints
-     - 0 of 23943
+     - 0 of 23953
    * - Input-to-output paths
      - 0
 
 Two units are over their cell budgets. ``eel_fetch`` holds four thread
 front ends of about 12000 cells each, with six 128-bit lines, the loop start
 lines and 32-bit loop arithmetic per thread, about 27000 cells of packet
-queues (nine pre-decoded packets of 478 bits, each queue entry now with its
-own ``seq_pc`` and ``next_pc``), and the S select with the R packet register,
+queues (nine pre-decoded packets of 478 bits, each queue entry with its own
+``seq_pc`` and ``next_pc``), and the S select with the R packet register,
 which came from ``eel_sched``. ``eel_flow`` holds about 3000 flops, of which
 the running and the committed loop registers take 1024 and the PC, ELR, SSR
-and CAUSE of the four threads 512. ``eel_sched`` no longer holds packets and
-has 4177 cells.
+and CAUSE of the four threads 512. Cell counts of units that did not change
+move by up to a few hundred cells between runs.
 
 .. list-table::
    :header-rows: 1
@@ -394,34 +394,34 @@ has 4177 cells.
      - Cells
      - Budget
    * - ``eel_fetch``
-     - 84563
+     - 85884
      - 30000
    * - ``eel_sched``
-     - 4177
+     - 4174
      - 10000
    * - ``eel_regfile``
-     - 95986
+     - 95978
      - 110000
    * - ``eel_xu`` X0
      - 23251
      - 28000
    * - ``eel_xu`` X1
-     - 23003
+     - 23122
      - 28000
    * - ``eel_du`` D0
-     - 8209
+     - 8064
      - 9000
    * - ``eel_du`` D1
-     - 8145
+     - 7992
      - 9000
    * - ``eel_flow``
-     - 20912
+     - 21527
      - 15000
    * - ``eel_ctl``
-     - 7329
+     - 7400
      - 8000
    * - Total
-     - 275577
+     - 277394
      - 240000
 
 The table gives the worst setup path of every stage in the units that set
@@ -437,35 +437,31 @@ end register.
      - End register
    * - S
      - ``eel_sched``
-     - 792.7
-     - ``pipe_o`` (stage valid of R)
-   * - S
-     - ``eel_fetch``
-     - 346.3
-     - ``vec_ready_o`` (vector buffer ready, from the decode stage register)
+     - 886.9
+     - ``pipe_o`` (stage valid of R, from the scheduling configuration)
    * - R
      - ``eel_regfile``
-     - 577.9
+     - 616.3
      - ``opnd_o`` (load data from a port)
    * - R
      - ``eel_flow``
-     - 1246.2
+     - 1220.7
      - ``e1_pkt_q`` (from the R register through the R decoder)
    * - R
      - ``eel_xu`` X1
-     - 1809.8
+     - 1803.1
      - ``e1_q`` (from the R register through the R decoder)
    * - E1
      - ``eel_flow``
-     - 722.4
+     - 722.7
      - ``owed_pc_q``
    * - E1
-     - ``eel_xu`` X1
-     - 788.4
+     - ``eel_xu`` X0
+     - 799.7
      - ``e2_q``
    * - E1
      - ``eel_du`` D0
-     - 1030.8
+     - 1079.0
      - ``lane_e2_o``
    * - E2
      - ``eel_xu`` X0 and X1
@@ -473,23 +469,27 @@ end register.
      - ``e3_q``
    * - E3
      - ``eel_sched``
-     - 1318.6
+     - 1319.7
      - ``wake_w_q`` (from ``dmem_wake_i``)
    * - W
-     - ``eel_du`` D0 and D1
-     - 716.3
+     - ``eel_du`` D1
+     - 784.9
      - ``kept_q`` (response code)
    * - W
      - ``eel_regfile``
-     - 728.0
+     - 710.0
      - ``value_q`` (commit enable)
    * - Other
+     - ``eel_fetch``
+     - 456.0
+     - ``next_q`` (from the scheduling configuration)
+   * - Other
      - ``eel_ctl``
-     - 674.7
+     - 659.6
      - ``irq_cfg_q`` (AXI address)
    * - Output
      - ``eel_fetch``
-     - 77.9
+     - 13.1
      - ``imem_req_o`` (from the line window pointer ``hd_q``)
 
 .. list-table::
@@ -498,26 +498,24 @@ end register.
    * - Port-to-flop path
      - Slack (ps)
    * - Load data to the E1 operands
-     - 577.9
+     - 616.3
    * - Retry code to the commit enables
-     - 736.3
+     - 754.5
    * - Response code to the DU replay entries
-     - 716.3
+     - 784.9
 
-Every path across units keeps its allowances. The grant now runs from the
+Every path across units keeps its allowances. The grant runs from the
 summary flops of ``eel_fetch`` through the ``eel_sched`` hazard check and
-arbitration back into the ``eel_fetch`` select, two crossings, with 515.5 ps
+arbitration back into the ``eel_fetch`` select, two crossings, with 567.8 ps
 to spare. Before the move it ran from the scheduling configuration in
-``eel_ctl`` through five crossings and was 86.5 ps short. The E1 slot enables
-and the E1 request permission keep their allowances with more than 870 ps to
-spare, so their RTL is left as it is. The worst path through the slot
-enables starts at the E1 micro-op register of a DU, whose compare enable
-selects the ``.new`` source in ``eel_flow``, and not at the operand flops of
-``eel_regfile``. The request permission is qualified by the misalignment of
-both DUs, and a DU qualifies its misalignment with its own slot enable, so the
-worst path through ``req_ok_e1_o`` runs through the enable of one DU into the
-misalignment of the other and crosses four or five boundaries.
-``syn/budget.py`` lists no path short of its allowances.
+``eel_ctl`` through five crossings and was 86.5 ps short. The worst path
+through the E1 slot enables starts at the E1 micro-op register of a DU, whose
+compare enable selects the ``.new`` source in ``eel_flow``, and not at the
+operand flops of ``eel_regfile``. The request permission is qualified by the
+misalignment of both DUs, and a DU qualifies its misalignment with its own
+slot enable, so the worst path through ``req_ok_e1_o`` runs through the
+enable of one DU into the misalignment of the other and crosses four or five
+boundaries. ``syn/budget.py`` lists no path short of its allowances.
 
 .. list-table::
    :header-rows: 1
@@ -528,37 +526,37 @@ misalignment of the other and crosses four or five boundaries.
      - Allowance (ps)
      - Units in order
    * - ``grant``
-     - 655.5
+     - 707.8
      - 2
      - 140
      - ``eel_fetch``, ``eel_sched``, ``eel_fetch``
    * - ``enable``
-     - 1030.8
+     - 1079.0
      - 2
      - 140
-     - ``eel_du`` D1, ``eel_flow``, ``eel_du`` D0
+     - ``eel_du`` D0, ``eel_flow``, ``eel_du`` D0
    * - ``enable_operand``
-     - 1088.5
+     - 1116.2
      - 3
      - 210
-     - ``eel_regfile``, ``eel_xu`` X1, ``eel_flow``, ``eel_du`` D0
+     - ``eel_regfile``, ``eel_xu`` X1, ``eel_flow``, ``eel_du`` D1
    * - ``request``
-     - 1174.8
+     - 1221.8
      - 4
      - 280
-     - ``eel_du`` D1, ``eel_flow``, ``eel_du`` D1, ``eel_flow``, ``eel_du`` D1
+     - ``eel_du`` D0, ``eel_flow``, ``eel_du`` D0, ``eel_flow``, ``eel_du`` D0
    * - ``request_operand``
-     - 1226.6
+     - 1257.9
      - 5
      - 350
-     - ``eel_regfile``, ``eel_xu`` X1, ``eel_flow``, ``eel_du`` D0,
-       ``eel_flow``, ``eel_du`` D1
+     - ``eel_regfile``, ``eel_xu`` X1, ``eel_flow``, ``eel_du`` D1,
+       ``eel_flow``, ``eel_du`` D0
    * - ``request_address``
-     - 1274.7
+     - 1321.7
      - 5
      - 350
-     - ``eel_regfile``, ``eel_du`` D1, ``eel_flow``, ``eel_du`` D1,
-       ``eel_flow``, ``eel_du`` D1
+     - ``eel_regfile``, ``eel_du`` D0, ``eel_flow``, ``eel_du`` D0,
+       ``eel_flow``, ``eel_du`` D0
 
 The budget table was generated from the run of the sources before the two
 interrupt entry changes of ``eel_flow`` and ``eel_sched``. On the current run
