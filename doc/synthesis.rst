@@ -558,19 +558,23 @@ boundaries. ``syn/budget.py`` lists no path short of its allowances.
      - ``eel_regfile``, ``eel_du`` D0, ``eel_flow``, ``eel_du`` D0,
        ``eel_flow``, ``eel_du`` D0
 
-The budget table was generated from the run of the sources before the two
-interrupt entry changes of ``eel_flow`` and ``eel_sched``. On the current run
-``syn/budget.py --check`` finds no problem and no path short of its
-allowances, so the table was kept, and the layouts below use it. Each
-budgeted unit was timed alone with its budgets on the current netlist
-(``syn/synth.sh build/synth --check-budgets``). Every unit meets setup. The
-check fails on hold at core inputs that reach a flop through one or two
-gates, 32 endpoints of ``eel_ctl`` from ``irq_i`` and the AXI inputs by up to
-32.5 ps and two of ``eel_fetch`` from ``imem_rsp_i`` by 0.5 ps, and on one
-flop-to-port path of ``eel_sched`` (``pipe_o[12]``, the thread number of a
-stage, driven through one inverter) by 12.7 ps. The 0 ps minimum input delay
-and the 20 ps hold uncertainty fail the first two in the full core as well,
-and layout adds the hold buffers.
+The budget table was generated from the run of the sources before the
+interrupt entry changes of ``eel_flow`` and ``eel_sched``, and every unit was
+laid out with it. On the final netlist ``syn/budget.py --check`` found 53
+problems, all of them port bits whose constant state had changed: the cause
+bits of the registered W decision (``wdec_q_o`` of ``eel_flow``, ``wdec_i``
+of ``eel_sched``), which ``eel_sched`` now reads, and two bits of the R
+packet (296 now live, 306 now constant) between ``eel_fetch``, ``eel_flow``
+and ``eel_regfile``. The table was written again with ``--keep``, which takes
+the delays and limits of those bits from the final timing and keeps every
+other entry, so the units that had been laid out keep their budgets. The
+check then finds no problem and no path short of its allowances. Each
+budgeted unit was timed alone with its budgets on the final netlist
+(``syn/synth.sh build/synth --check-budgets``). Every unit meets setup. Hold
+fails only in ``eel_ctl``, on 32 endpoints that core inputs (``irq_i`` and the
+AXI inputs) reach through one or two gates, by up to 32.5 ps. The 0 ps
+minimum input delay and the 20 ps hold uncertainty fail them in the full core
+as well, and layout adds the hold buffers.
 
 .. list-table::
    :header-rows: 1
@@ -581,22 +585,22 @@ and layout adds the hold buffers.
      - Failing
      - Worst setup path
    * - ``eel_fetch``
-     - 77.9
-     - -0.5
-     - 2 (hold)
+     - 18.0
+     - 2.2
+     - 0
      - ``hd_q`` to ``imem_req_o`` (core output)
    * - ``eel_sched``
-     - 162.5
-     - -12.7
-     - 1 (hold)
-     - ``sched_cfg_i`` to ``grant_o``
+     - 187.0
+     - 4.5
+     - 0
+     - ``write_tid`` to ``pipe_o``
    * - ``eel_regfile``
-     - 250.0
+     - 158.2
      - 19.3
      - 0
-     - ``ld_w_i`` to ``opnd_o``
+     - ``flow_res_i`` to ``opnd_o``
    * - ``eel_xu``
-     - 291.0
+     - 291.5
      - 20.1
      - 0
      - ``opnd_i`` to ``cmp_e1_o``
@@ -606,30 +610,32 @@ and layout adds the hold buffers.
      - 0
      - ``req_ok_e1_i`` to ``access_e2_q``
    * - ``eel_flow``
-     - 170.8
-     - 0.3
+     - 113.1
+     - 25.3
      - 0
-     - ``vec_issue_i`` to ``fast_q``
+     - ``pipe_i`` to ``redirect_pc_q``
    * - ``eel_ctl``
-     - 314.2
+     - 296.1
      - -32.5
      - 32 (hold)
      - ``dbg_rsp_i`` to ``aw_addr_q``
    * - ``eel_fetch_issue``
-     - 170.7
-     - 29.3
+     - 187.0
+     - 14.5
      - 0
      - ``grant_i`` to the R packet register
    * - ``eel_bypass``
-     - 116.5
-     - 60.1
+     - 125.1
+     - 65.0
      - 0
      - ``w_i`` to ``value_o``
 
-``make synth-unit UNIT=eel_sched`` synthesizes the scheduler alone (383
-endpoints) and times it with the same budgets. On the sources before the
-interrupt entry changes it met them with 200.8 ps of setup slack, the worst
-path running from a stage flop to ``pipe_o``.
+``make synth-unit UNIT=eel_sched`` synthesizes the scheduler alone and times
+it with the same budgets. With the entry micro-op behind a wait and without
+the debug micro-op change it met them with 158.1 ps of setup slack on 391
+endpoints, the worst path running from a stage thread number to ``pipe_o``.
+It was not run on the final sources, whose ``eel_sched`` is timed in the
+table above.
 Before the move the same run missed by 39.8 ps on 34 outputs, from
 ``head_pkt_i`` to ``vec_issue_o``. ``make synth-unit`` of the other units has
 not been run with the current budgets.
