@@ -183,6 +183,14 @@ with row 33.
 Row 13 differs from the scheduler's current line only in the spacing that
 Verible applied, so its old and new text were realigned and the row stays.
 
+The entry micro-op behind a wait in ``eel_sched``, the refused window
+accesses in ``eel_ctl`` and the earlier changes since the area run moved the
+lines of 18 rows (2, 4 to 6, 8 to 10, 12 to 14, 20 to 22, 26, 27, 29, 31 and
+33). Their old text was still found, so only the line column was set to the
+current lines, and each row plants the same fault as before. Row 29 names
+``if (!rst_ni) begin``, which occurs five times in ``eel_xu``, and its new
+line is still the reset of the E3 register ``e3_q``.
+
 Running
 -------
 
@@ -257,7 +265,12 @@ tests are spread over the units as follows: 10 rows in ``decode``, 6 in ``xu``,
 shared machine, and every baseline passed. After row 4 was treated, a second full
 run took 727 s, with every baseline passing again, and exited with status 0.
 The run after the area changes took 435 s with two jobs beside layout runs,
-and ``python3 dv/mutants/equiv.py`` proved row 9 equivalent again.
+and ``python3 dv/mutants/equiv.py`` proved row 9 equivalent again. The latest
+run, ``make mutants JOBS=2``, was made on the RTL of commit ``e72e9f1`` after
+the entry micro-op behind a wait, the kept debug micro-op and the refused
+window accesses. It took 480 s with two jobs beside a layout and a synthesis
+run, every baseline passed, and ``python3 dv/mutants/equiv.py 9`` proved row 9
+equivalent on the changed ``eel_ctl``.
 
 .. list-table::
    :header-rows: 1
@@ -291,6 +304,12 @@ and ``python3 dv/mutants/equiv.py`` proved row 9 equivalent again.
        row 33 in place of row 30
      - 29
      - 1 (row 9, equivalent, proved again on the new ``eel_ctl``), none
+       waived
+     - 0
+   * - full run on commit ``e72e9f1``, after the entry micro-op behind a
+       wait, the kept debug micro-op and the refused window accesses
+     - 29
+     - 1 (row 9, equivalent, proved again on the changed ``eel_ctl``), none
        waived
      - 0
 
@@ -361,7 +380,8 @@ the script exits with status 1 unless every partition is proved.
    * - 9
      - ``eel_ctl``
      - ``wr_ok``, ``wr_known``
-     - equivalent, 316 partitions proved in 118 s
+     - equivalent, 452 partitions proved in 45 s on commit ``e72e9f1``
+       (316 partitions in 118 s on the sources of the area run)
 
 The two nets are left out so that the write response is compared as a whole
 rather than through the changed default. The same setup applied to row 10
