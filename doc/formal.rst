@@ -215,8 +215,12 @@ Results
 -------
 
 All proofs use ``NUM_THREADS`` = 2. The register file uses ``NUM_GPRS`` = 8.
-Run times are wall times of ``make formal JOBS=2``, which runs two proofs at a
-time, on a development machine shared with other jobs.
+The figures below were taken on the RTL of commit ``e72e9f1``, which holds the
+entry micro-op behind a wait of the reserved thread (``entry_wait_q`` and
+``wait_done_q`` in ``eel_sched``), the debug micro-op kept through a doom and a
+redirect, and the refused window accesses behind a start or step. Run times
+are wall times of ``make formal JOBS=2``, which runs two proofs at a time, on a
+development machine shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -229,28 +233,29 @@ time, on a development machine shared with other jobs.
    * - ``sched_resv``
      - smtbmc yices
      - k-induction, depth 12
-     - 15 s
+     - 8 s
      - pass
    * - ``sched_scoreboard``
      - abc pdr
      - unbounded
-     - 62 s
+     - 37 s
      - pass
    * - ``regfile_commit``
      - smtbmc bitwuzla
      - k-induction, depth 8
-     - 50 s
+     - 25 s
      - pass
    * - ``flow_commit``
      - smtbmc yices
      - k-induction, depth 6
-     - 4 s
+     - 2 s
      - pass
 
 The register-file depth is 8 because the first W packet after reset is in
 step 5, so a shallower base case would never see a commit.
 
-Every planted fault below makes its proof fail.
+``formal/run.sh --faults``, which ``make`` has no target for, was run on the
+same sources. Every planted fault below makes its proof fail.
 
 .. list-table::
    :header-rows: 1
