@@ -215,17 +215,24 @@ interrupt points are in ``eel_flow_commit`` and ``eel_sched_irq``.
 Results
 -------
 
-The figures below were measured by ``scripts/coverage.py``, the script behind
-``make coverage``, run by ``.ci/run``. The data came from the four-thread core
-suite (650 runs of the directed cases, the random programs, and the injected,
-reset and measurement runs, all passed) and from every unit testbench: ``ctl``
-(two and four threads), ``decode`` (decoder and fetch testbenches), ``du``
-(with and without trace), ``flow`` (two and four threads), ``irq``, ``regfile``
-(full, small and without trace), ``sched`` (two and four threads) and ``xu``.
-The two-thread runs of the core suite are left out, because the coverage build
-of the core testbench has four threads. The unit testbenches ran after the core
-suite, as many at a time as there were jobs. The line and branch figures are
-the points hit over the points counted, after exclusions.
+The figures below were measured with ``make coverage JOBS=2`` (the build
+folder ``build``), which runs ``scripts/coverage.py``, on the RTL of commit
+``e72e9f1``. Those sources hold the reserved thread's entry micro-op behind its
+own wait, the debug micro-op that is never doomed or removed, and the window
+and PC accesses refused while a start or step is in ``run_ctl_q``. The case
+``v_irq_wait_cancel`` was added for this measurement. The data came from the
+four-thread core suite (754 runs of the directed cases, the random programs,
+and the injected, reset and measurement runs, which all passed, and four runs
+of the known issue ``i_irq_wait_memop``, which stop at ``IrqLatency``) and
+from every unit testbench: ``ctl`` (two and four threads), ``decode`` (decoder and fetch
+testbenches), ``du`` (with and without trace), ``flow`` (two and four threads),
+``irq``, ``regfile`` (full, small and without trace), ``sched`` (two and four
+threads) and ``xu``. The two-thread runs of the core suite are left out,
+because the coverage build of the core testbench has four threads. The unit
+testbenches ran after the core suite, as many at a time as there were jobs.
+The whole run took 738 s with two jobs beside a layout and a synthesis run. The
+line and branch figures are the points hit over the points counted, after
+exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -236,7 +243,7 @@ the points hit over the points counted, after exclusions.
      - Branch points
      - Branch
    * - ctl
-     - 76 / 76
+     - 78 / 78
      - 100.0%
      - 70 / 70
      - 100.0%
@@ -261,25 +268,48 @@ the points hit over the points counted, after exclusions.
      - 58 / 58
      - 100.0%
    * - sched
-     - 94 / 94
+     - 108 / 108
      - 100.0%
-     - 110 / 110
-     - 100.0%
+     - 125 / 126
+     - 99.2%
    * - xu
      - 178 / 178
      - 100.0%
      - 82 / 82
      - 100.0%
    * - total
-     - 764 / 764
+     - 780 / 780
      - 100.0%
-     - 850 / 850
-     - 100.0%
+     - 865 / 866
+     - 99.9%
 
-Both totals meet the target, and no point is missed. The package and
-``eel_core`` hold no statements and have no points. ``verilator_coverage``
-prints lower figures in its own summary because it counts every instance and
-the testbench code separately.
+Both totals meet the target. The package and ``eel_core`` hold no statements
+and have no points. ``verilator_coverage`` prints lower figures in its own
+summary because it counts every instance and the testbench code separately.
+
+One branch point is missed and is not excluded. It is the arm of
+``eel_sched`` that holds the age of an interrupt request at 15
+(``irq_age_q``), in the logic that only feeds ``IrqLatency``. The age counts
+the cycles in which the reserved thread has a request with IE set, and it
+restarts once the entry micro-op has cleared IE in W, five cycles after the
+micro-op is sent. Reaching 15 therefore needs a micro-op sent about ten cycles
+after the request is seen, which is close to the bound that ``IrqLatency``
+checks. No run got there and no directed case was found for it, but the arm
+has not been shown to be unreachable either, so it stays in the figure.
+
+The arm of ``eel_sched`` that passes a cancelled entry micro-op on as the
+committed wait, when the micro-op follows a wait that its thread has just
+committed, was missed by the first run on these sources and is reached by
+``v_irq_wait_cancel``. The micro-op is cancelled only when an older packet
+cleared IE. A reserved thread issues only in its own turns and sends the
+micro-op only in its own turn or in the turn after one in which it issued
+nothing, so behind a wait it is sent no earlier than the next own turn, when
+the packet that cleared IE has already committed. The case therefore ends the
+reservation from thread 2 so that SCHED changes in the cycle after the wait
+issues, and sweeps the rise of the line over that cycle. Every one of its six runs reaches
+the arm once, and its commit logs match the ISS. The logs do not depend on how
+long the thread waits, so the thread state after the arm is checked by the
+proof ``sched_resv`` (``doc/formal.rst``) and not by the case.
 
 The else arm in ``eel_fetch_thread`` that is taken when a line being copied
 into the loop-start buffer is answered ERROR is reached only by the
@@ -303,29 +333,29 @@ as well.
    * - RTL cover point
      - Hits
    * - ``eel_fetch.FeDecodePassed``
-     - 85945
+     - 218772
    * - ``eel_fetch.FeFetchPassed``
-     - 47070
+     - 1026801
    * - ``eel_flow.BranchRedirect``
-     - 67394
+     - 501277
    * - ``eel_flow.DoomedPacket``
-     - 791
+     - 4361
    * - ``eel_flow.LoopBothEnds``
      - 36737
    * - ``eel_flow.NextPcMismatch``
      - 8448
    * - ``eel_flow.RedirectOwed``
-     - 4044
+     - 61793
    * - ``eel_flow_commit.IrqCancel``
-     - 119
+     - 175
    * - ``eel_flow_commit.IrqKeep``
-     - 3574
+     - 14722
    * - ``eel_flow_commit.ParkEntry``
-     - 148
+     - 4335
    * - ``eel_sched.IrqFastIssue``
-     - 3828
+     - 15113
    * - ``eel_sched_irq.IrqParkEntry``
-     - 4895
+     - 5110
 
 ``eel_flow_commit.IrqCancel`` is aimed at by the case ``i_irq_cancel``, in
 which interrupt lines rise at every distance from a packet that clears
@@ -350,3 +380,6 @@ The directed tests added for this measurement are listed below.
    * - ``looperr`` (fetch testbench)
      - ERROR on a line copied into the loop-start buffer
        (``eel_fetch_thread``)
+   * - ``v_irq_wait_cancel``
+     - A cancelled entry micro-op behind a committed wait, passed on as the
+       wait (``eel_sched``)
