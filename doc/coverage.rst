@@ -215,24 +215,24 @@ interrupt points are in ``eel_flow_commit`` and ``eel_sched_irq``.
 Results
 -------
 
-The figures below were measured with ``make coverage JOBS=2`` (the build
-folder ``build``), which runs ``scripts/coverage.py``, on the RTL of commit
+The figures below were measured with ``make coverage JOBS=2`` (the build folder
+``build``), which runs ``scripts/coverage.py``, on the RTL of commit
 ``e72e9f1``. Those sources hold the reserved thread's entry micro-op behind its
 own wait, the debug micro-op that is never doomed or removed, and the window
 and PC accesses refused while a start or step is in ``run_ctl_q``. The case
 ``v_irq_wait_cancel`` was added for this measurement. The data came from the
 four-thread core suite (754 runs of the directed cases, the random programs,
 and the injected, reset and measurement runs, which all passed, and four runs
-of the known issue ``i_irq_wait_memop``, which stop at ``IrqLatency``) and
-from every unit testbench: ``ctl`` (two and four threads), ``decode`` (decoder and fetch
-testbenches), ``du`` (with and without trace), ``flow`` (two and four threads),
-``irq``, ``regfile`` (full, small and without trace), ``sched`` (two and four
-threads) and ``xu``. The two-thread runs of the core suite are left out,
-because the coverage build of the core testbench has four threads. The unit
-testbenches ran after the core suite, as many at a time as there were jobs.
-The whole run took 738 s with two jobs beside a layout and a synthesis run. The
-line and branch figures are the points hit over the points counted, after
-exclusions.
+of the known issue ``i_irq_wait_memop``, which stop at ``IrqLatency``) and from
+every unit testbench: ``ctl`` (two and four threads), ``decode`` (decoder and
+fetch testbenches), ``du`` (with and without trace), ``flow`` (two and four
+threads), ``irq``, ``regfile`` (full, small and without trace), ``sched`` (two
+and four threads) and ``xu``. The two-thread runs of the core suite are left
+out, because the coverage build of the core testbench has four threads. The
+unit testbenches ran after the core suite, as many at a time as there were
+jobs. The whole run took 738 s with two jobs beside a layout and a synthesis
+run. The line and branch figures are the points hit over the points counted,
+after exclusions.
 
 .. list-table::
    :header-rows: 1
