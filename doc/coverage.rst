@@ -306,10 +306,14 @@ micro-op only in its own turn or in the turn after one in which it issued
 nothing, so behind a wait it is sent no earlier than the next own turn, when
 the packet that cleared IE has already committed. The case therefore ends the
 reservation from thread 2 so that SCHED changes in the cycle after the wait
-issues, and sweeps the rise of the line over that cycle. Every one of its six runs reaches
-the arm once, and its commit logs match the ISS. The logs do not depend on how
-long the thread waits, so the thread state after the arm is checked by the
-proof ``sched_resv`` (``doc/formal.rst``) and not by the case.
+issues, and sweeps the rise of the line over that cycle. Every one of its six
+runs reaches the arm once, and its commit logs match the ISS. The ISS replay of
+the timed log also fails a thread that leaves a wait before a line routed to it
+rises. With the arm disabled (the condition ``wait_done_q[wdec_i.tid]``
+replaced by 0, run with ``scripts/mutants.py trial``), the thread runs on past
+the wait and both quick runs of the case fail in that check. The proof
+``sched_resv`` (``doc/formal.rst``) checks that the thread is not RUNNING in
+the cycle after the arm.
 
 The else arm in ``eel_fetch_thread`` that is taken when a line being copied
 into the loop-start buffer is answered ERROR is reached only by the
