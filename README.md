@@ -93,9 +93,9 @@ sources where that document gives earlier ones.
 | Cells of `eel_flow`: 15000 | 21527, over | `make synth` |
 | Cells of `eel_ctl`: 8000 | 7400 | `make synth` |
 | Cells of the full core with the trace off: about 240000 | 277394, over | `make synth` |
-| Proofs at two threads and reduced register counts of the reservation bound, the scoreboard and commit atomicity (*Requirements*, Verification and sign-off) | 4 of 4 proofs pass (two threads, eight registers in the register file). Each of the five planted faults makes its proof fail (`formal/run.sh --faults`). `doc/formal.rst` does not name the sources of these runs | `make formal` (`doc/formal.rst`) |
-| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (764 points), branches 100.0% (850 points), all 38 test-plan and 12 RTL cover points hit | `make coverage` (`doc/coverage.rst`) |
-| Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed, 1 proved equivalent with eqy, none waived, on the sources after the area changes of `eel_ctl` and `eel_xu` | `make mutants` (`doc/mutants.rst`) |
+| Proofs at two threads and reduced register counts of the reservation bound, the scoreboard and commit atomicity (*Requirements*, Verification and sign-off) | 4 of 4 proofs pass (two threads, eight registers in the register file) on the final RTL. Each of the six planted faults makes its proof fail (`formal/run.sh --faults`) | `make formal` (`doc/formal.rst`) |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (780 points), branches 99.9% (865 of 866; the missed one is the saturation of a request age that only feeds the `IrqLatency` assertion), all 38 test-plan and 12 RTL cover points hit, on the final RTL | `make coverage` (`doc/coverage.rst`) |
+| Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed, 1 proved equivalent with eqy, none waived, on the final RTL | `make mutants` (`doc/mutants.rst`) |
 | Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 28 of 28 runs give their expected result, the registered W decision, the reserved thread's interrupt entry and the entry hold included | `make model` (`doc/models.rst`) |
 | Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | 2760 new programs, 360 in eighteen shapes and 2400 in twenty (streaming loops with post-increment, `mux`, `combine` and predicate logic added), 23880 runs, 3 failed, all 13-cycle `IrqLatency` stops of the two forms fixed since (a `wait` in the cycle after the rise, and a line dropped before its entry). The three failing programs pass all their runs on the current sources. No run differed from the ISS, hung or showed an X. The earlier campaigns (1600 and 133 programs, each with one such failure) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=8000000 SOAK_SEEDS=180` twice and `make soak SOAK_FIRST=8100000 SOAK_SEEDS=200` in twelve steps, the reruns with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
 | CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 49 minutes on two cores, beside layout runs on the other cores | `.ci/run` |
