@@ -931,17 +931,17 @@ not negative at WC and BC.
      - Pass
    * - ``eel_ctl``
      - WC
-     - 8217
-     - 951.8
-     - +245.7
-     - +31.8
+     - 8568
+     - 1001.7
+     - +244.1
+     - +33.5
      - Pass
    * - ``eel_ctl``
      - BC
-     - 8217
-     - 951.8
-     - +367.3
-     - +15.7
+     - 8568
+     - 1001.7
+     - +366.3
+     - +16.8
      - Pass
    * - ``eel_xu``
      - WC
@@ -973,17 +973,17 @@ not negative at WC and BC.
      - Pass
    * - ``eel_sched``
      - WC
-     - 4677
-     - 472.9
-     - +91.9
-     - +44.9
+     - 4820
+     - 496.0
+     - +106.9
+     - +17.8
      - Pass
    * - ``eel_sched``
      - BC
-     - 4677
-     - 472.9
-     - +330.1
-     - +9.7
+     - 4820
+     - 496.0
+     - +342.6
+     - +13.9
      - Pass
    * - ``eel_fetch_issue``
      - WC
@@ -1028,27 +1028,45 @@ not negative at WC and BC.
      - +58.3
      - Pass
 
-Each of these is the first layout of the unit on the current sources and
-budgets, and each passes every check of ``syn/pnr_report.py``. The layouts ran one
-long unit at a time with six threads, ``eel_sched`` and ``eel_bypass`` beside
-them with two, on a shared machine. Wall times from synthesis to the final
-report were 12 to 18 minutes for ``eel_ctl``, ``eel_du`` and
-``eel_fetch_issue``, 37 minutes for ``eel_xu``, 60 minutes for ``eel_flow``
-and 32 minutes for ``eel_sched`` on two threads, with at most 8.1 GB of
-memory. The cells after layout include the tie, buffer and hold cells that
-the flow adds. ``eel_fetch_issue`` holds the S select that missed by 205.6 ps
-at WC when it was part of ``eel_sched``, and now meets setup with 69.9 ps.
-``eel_flow`` holds the E1 slot enables that missed by 39.7 ps in its earlier
-layout, and now meets setup with 46.1 ps.
+``eel_du``, ``eel_xu``, ``eel_fetch_issue``, ``eel_bypass`` and
+``eel_fetch`` have not changed since their layouts, each its first on the
+repartitioned sources. ``eel_ctl``, ``eel_sched`` and ``eel_flow`` were laid
+out again on the final sources, after the debug micro-op change, the entry
+micro-op behind a wait and the refusal of window accesses behind a start,
+each passing in its first layout of those sources. The first layout of the
+final ``eel_sched`` used the budget table from before ``--keep``, which
+marked the cause bits of ``wdec_i`` constant and left them untimed. It passed
+with the same figures as the one in the table, which used the corrected
+table. Every row passes every check of ``syn/pnr_report.py``. The cells after
+layout include the tie, buffer and hold cells that the flow adds.
+``eel_fetch_issue`` holds the S select that missed by 205.6 ps at WC when it
+was part of ``eel_sched``, and meets setup with 69.9 ps.
 
-``eel_bypass`` was laid out in the same way, in 25 minutes on two threads.
-``eel_fetch`` at one thread took 64 minutes to the end of routing on six
-threads with a peak of 11.3 GB in detailed routing, and its final report
-was made again on its own because the first was stopped. ``eel_fetch`` is the
-layout-only size of one thread (``doc/interface.rst``), and the S select and R
-register that it holds at that size are the four-thread ones of
-``eel_fetch_issue`` above. ``eel_regfile`` at two threads and 16 registers
-has not passed ``make pnr`` (see the README's known issues).
+The layouts ran one long unit at a time with six threads and the small ones
+beside them with two or three, on a machine shared with simulations. Wall
+times from synthesis to the final report were 12 to 40 minutes for the units
+other than ``eel_flow`` and ``eel_fetch``, about an hour for each of those two
+(``eel_fetch`` with a peak of 11.3 GB in detailed routing), and 25 minutes for
+``eel_bypass`` on two threads.
+
+``eel_fetch`` is the layout-only size of one thread (``doc/interface.rst``),
+and the S select and R register that it holds at that size are the
+four-thread ones of ``eel_fetch_issue``. Its layout used the budget table
+from before ``--keep``, in which bit 296 of ``r_pkt_o`` was constant and bit
+306 live. The routed database was timed again at both corners with its final
+SDC edited to the corrected table (output delays of -64 ps and 1061 ps on bit
+296, bit 306 false), by the corner timing of ``syn/pnr_report.py`` with that
+SDC. The figures did not move, and bit 296 has +849.2 ps of setup and
++188.1 ps of hold at WC. The edit and the run are not part of ``make pnr``.
+
+``eel_regfile`` at two threads and 16 registers (64.6k cells before layout)
+has not finished a layout. Its first layout on the current sources was
+started with six threads at the start of a working day. It reached detailed
+routing after 32 minutes with +48.9 ps of setup and +19.2 ps of hold after
+global routing at WC. The detailed router's first three passes left 48541,
+16312 and 15376 violations, at up to 18.7 GB, with several GB more in swap
+on a machine shared with other runs, and the run was stopped in its fourth
+pass after three hours, for lack of time. It has to run alone on the machine.
 
 Earlier layouts, made before the S select and the R packet register moved into
 ``eel_fetch``, before the clock uncertainty and before the per-path budgets,
