@@ -1044,10 +1044,9 @@ was part of ``eel_sched``, and meets setup with 69.9 ps.
 
 The layouts ran one long unit at a time with six threads and the small ones
 beside them with two or three, on a machine shared with simulations. Wall
-times from synthesis to the final report were 12 to 40 minutes for the units
-other than ``eel_flow`` and ``eel_fetch``, about an hour for each of those two
-(``eel_fetch`` with a peak of 11.3 GB in detailed routing), and 25 minutes for
-``eel_bypass`` on two threads.
+times from synthesis to the final report went from 12 minutes to about an
+hour per unit with the load of the machine, and ``eel_fetch`` peaked at
+11.3 GB in detailed routing.
 
 ``eel_fetch`` is the layout-only size of one thread (``doc/interface.rst``),
 and the S select and R register that it holds at that size are the
