@@ -114,8 +114,14 @@ unit, which the layout item below does not meet.
   current sources and budgets `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`,
   `eel_sched`, `eel_fetch_issue`, `eel_bypass` and `eel_fetch` at one thread
   are routed with no DRC violation and meet setup and hold at both corners,
-  each in its first layout. `eel_regfile` at two threads and 16 registers
-  has not passed `make pnr`.
+  each in its first layout of its current sources. `eel_regfile` at two
+  threads and 16 registers has not finished a layout: its detailed routing
+  still had 15376 violations after three passes and three hours at up to
+  18.7 GB on a shared machine, and the run was stopped. It needs the machine
+  to itself. `eel_fetch` and `eel_regfile` are laid out at reduced sizes
+  only, and `eel_fetch` was laid out with a budget table in which one bit of
+  the R packet was constant and another live the other way round. Its routed
+  database, timed again with the corrected delays, gives the same figures.
 - The interrupt latency bound is missed by one cycle when the reserved
   thread issues a packet that holds a memop and a `wait` in the cycle after
   its line rises (`i_irq_wait_memop`, `dv/tests/known_issues.txt`). The wait
@@ -135,6 +141,15 @@ unit, which the layout item below does not meet.
   against 15k, mostly about 3000 flops of which the running and committed
   loop registers take 1024. The full core has 277.4k cells against about
   240k.
+- A debug micro-op is now never doomed or removed by a redirect, so a
+  debug access to a halted thread always gets its answer. The case that needs
+  this, an owed redirect of the halted thread when the access reaches E1, was
+  not reached by any top-level run (`d_dbg_halt_access_owed` comes within 3
+  cycles of it), and is driven only by the `eel_flow` unit testbench and
+  checked by `DebugNotRemoved` and `DebugCommits` in every run.
+- Line coverage is 100% and branch coverage 865 of 866. The missed branch is
+  the saturation of a request age that only the `IrqLatency` assertion reads,
+  which no run reaches (`doc/coverage.rst`).
 - The fetch and decode fairness bound is stated in grants and checked by
   assertions in `eel_fetch` in every simulation. The top-level measurement
   (`m_fetch_fair`) reports the longest waits in cycles without a bound,
