@@ -144,8 +144,9 @@ unit, which the layout item below does not meet.
 - A debug micro-op is now never doomed or removed by a redirect, so a
   debug access to a halted thread always gets its answer. The case that needs
   this, an owed redirect of the halted thread when the access reaches E1, was
-  not reached by any top-level run (`d_dbg_halt_access_owed` comes within 3
-  cycles of it), and is driven only by the `eel_flow` unit testbench and
+  not reached by any top-level run (in `d_dbg_halt_access_owed` the redirect
+  port stayed busy for at most 3 cycles in a row, and the access was answered
+  at least 13 cycles after the halted thread's last branch), and is driven only by the `eel_flow` unit testbench and
   checked by `DebugNotRemoved` and `DebugCommits` in every run.
 - Line coverage is 100% and branch coverage 865 of 866. The missed branch is
   the saturation of a request age that only the `IrqLatency` assertion reads,
