@@ -48,6 +48,9 @@ module gate_dmem
 
   longint cycle = 0;
 
+  // every decided request, one row each, when a file is open
+  integer log_file = 0;
+
   // bank locks
   logic lock_valid[NumBanks];
   tid_t lock_owner[NumBanks];
@@ -534,6 +537,15 @@ module gate_dmem
     answer = '0;
     if (valid[0] || valid[1]) begin
       serve();
+      if (log_file != 0) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (valid[p]) begin
+            $fdisplay(log_file,
+                      "%0d T%0d p%0d code=%0d we=%0d lock=%0d unlock=%0d addr=%08h bytes=%0d",
+                      cycle, tid[p], p, code[p], we[p], lock[p], unlock[p], addr[p], bytes[p]);
+          end
+        end
+      end
       answer = {
         {valid[1], rsp_code_e'(code[1]), rdata[1]}, {valid[0], rsp_code_e'(code[0]), rdata[0]}
       };
