@@ -1138,6 +1138,36 @@ at a time. The netlist is never committed, and the runs are not part of CI.
      - 13
      - 10 %, 10 %, 2 %
      - none
+   * - ``a_step``
+     - 0
+     - 1
+     - none
+     - none
+   * - ``a_step``
+     - 1
+     - 12
+     - 10 %, 10 %, 2 %
+     - none
+   * - ``a_debug_regs``
+     - 0
+     - 1
+     - none
+     - none
+   * - ``a_debug_regs``
+     - 1
+     - 12
+     - 10 %, 10 %, 2 %
+     - none
+   * - ``i_irq_latency``
+     - 0
+     - 1
+     - none
+     - none
+   * - ``i_irq_latency``
+     - 1
+     - 1
+     - none
+     - none
 
 ``k_fir`` runs ``vfir`` in X0 and X1 beside doubleword loads and stores on
 all four threads. ``k_sad`` runs one thread whose inner loop pairs two
@@ -1154,9 +1184,16 @@ packets, an L2 line per thread), which ``dv/gate/run.py`` writes with
 ``randprog.py`` and the options of its shape. Its four threads miss in L2
 and retry on the locks of the shared words. ``four_threads`` runs
 independent programs on all four threads, with loads, stores, byte accesses
-and a memop. The options ``--case``, ``--mode``, ``--seed``, ``--dretry``,
-``--iretry``, ``--swake`` and ``--need`` of ``dv/gate/run.py`` replace the
-list with a single run.
+and a memop. ``a_step`` steps thread 1 seven packets from its start address
+through CTRL.step while thread 0 runs, and the steps include a packet that
+parks on a bank conflict and one that parks on an L2 miss. ``a_debug_regs``
+halts thread 0 at its wait, reads its register window, writes R1 to R3 and M1
+through the window and starts it again. ``i_irq_latency`` reserves thread 0,
+which takes 18 pulses of its line 5 while it runs memops and loads and
+threads 1 to 3 run random programs. The options ``--case``, ``--mode``,
+``--seed``, ``--dretry``, ``--iretry``, ``--swake``, ``--need`` and
+``--entry-mark`` of ``dv/gate/run.py`` replace the list with a single run,
+and ``--only CASE`` keeps the runs of the list of that case.
 
 The netlist has no delays and the cell models hold no initial value, so every
 flop starts at X and only reset brings the control state to a known value.
@@ -1181,14 +1218,78 @@ local unpacked arrays in automatic functions. The random streams of Icarus
 and Verilator differ, so a seed does not give the same retries in both
 simulators.
 
-After reset the testbench writes SCHED with the mode, writes PC and
-CTRL.start of every thread of the image, and polls STATE until each thread is
-WAITING. It then halts each thread, reads its PC, and reads through the debug
-window every register that the thread writes in the simulator log together
-with R0, SCHED (C17) and TID (C18). Finally it writes every non-zero word of
-the TCM and the L2. A case with an ``irq``, ``ctl``, ``debug``,
-``debug_write``, ``step``, ``resume``, ``perf_clear`` or ``resv`` key is not
-run, because the testbench drives none of them.
+After reset the testbench writes SCHED with the mode and the reservation of
+the ``resv`` key, programs the lines of the ``irq`` key, writes PC and
+CTRL.start of every thread of the image, and polls STATE until every thread
+is WAITING after the last pulse has ended. It then halts each thread, reads
+its PC, and reads through the debug window every register that the thread
+writes in the simulator log together with R0, SCHED (C17) and TID (C18), or
+the whole window (R0 to R31, C0 to C18 but PC) for a thread that takes
+interrupts. Finally it writes every non-zero word of the TCM and the L2. The
+data model writes every request it decides to a data log, with its cycle,
+thread, port and answer.
+
+Interrupts and control tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``irq``, ``resv``, ``step``, ``debug`` and ``debug_write`` keys are driven
+as the core testbench drives them (``dv/tb/README.rst``), written again in
+``tb_gate.sv`` for Icarus. The netlist has no commit trace, so the parts of
+the core testbench that read the trace are replaced as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Core testbench
+     - Gate-level testbench
+   * - ``irq``
+     - A pulse ends after WIDTH cycles or in the cycle after the trace shows
+       the entry of its line, and a rise may be delayed by jitter.
+     - A pulse ends after WIDTH cycles or in the cycle after its thread sends
+       a data request to the entry mark, an address that only the handler
+       accesses (``--entry-mark``, 0xE000 for ``i_irq_latency``). There is no
+       jitter. A thread may have one line only.
+   * - ``step``
+     - Each step must end HALTED with exactly one new record, and PC must
+       equal its next PC.
+     - A step is complete when STATE reads HALTED and PC has moved. PC and
+       every register that the thread writes in the simulator log must then
+       equal the simulator state after as many records.
+   * - ``debug``
+     - The window is compared with the replay after the records that the
+       trace counts when the thread is halted at its wait.
+     - The window is compared with the replay after the thread's records up
+       to its first wait, where the plain simulator log of the thread ends.
+       The registers written through the window and not written again by the
+       thread must end at the written values.
+
+The entries of an interrupt case are placed for the replay of the simulator
+(``dv/iss/README.rst``, Interrupt replay) from the writes of the thread. The
+writes that the data model answered OK, leaving out the requests of the two
+cycles after a request of the thread that was answered otherwise (they belong
+to packets that the park removes), are grouped by cycle. Each group that
+writes the entry mark starts a handler. The entry lies between the record of
+the group before it and the record of the next write of the replay so far,
+and each position of that span is tried in the replay, earliest first. The
+first that the replay accepts (so STATUS.IE is set there) and that gives the
+same groups up to the mark is kept. At the end the groups of the thread must
+equal those of the replay with every entry, and the registers and memory are
+compared with that replay. Positions between two writes give the same
+registers apart from ELR, which is not compared after an interrupt entry, as
+in ``dv/run_tests.py``. The replay gets no line record, so it does not check
+that a line rose more than two cycles before its entry. It ends the thread at
+the next wait after its last entry, so a thread that goes on after a wait
+without an entry is found only by its writes or by the state it ends in.
+
+The core testbench also checks the reset values of the control port, the
+error responses, the performance counters, the port rules of
+``tb_port_checks`` and the keys that need the timed log (``expect_abandon``,
+``issue_gap``, ``progress``, ``error_beats_retry``, ``expect_wakes`` and
+``resv_interval``). The gate-level testbench makes none of these, and a case
+with one of those keys or with ``ctl``, ``halt_mask``, ``resume`` or
+``perf_clear`` fails before it runs. No gate-level run has a reset in
+mid-traffic.
 
 .. list-table::
    :header-rows: 1
@@ -1214,9 +1315,19 @@ run, because the testbench drives none of them.
    * - PC after the halt
      - The next PC of the thread's last record in the simulator log
    * - Registers read through the debug window
-     - The simulator's state after the thread's last record, SCHED equal to
-       the mode and TID equal to the thread number, except the registers of
-       ``mask_reg``
+     - The simulator's state after the thread's last record (of the replay for
+       an interrupt or ``debug`` case), SCHED equal to the value written
+       before the start and TID equal to the thread number, except the
+       registers of ``mask_reg`` and ELR after an interrupt entry
+   * - Every step of the ``step`` key
+     - STATE HALTED within 3000 cycles, then PC and the registers that the
+       thread writes equal to the simulator's state after as many records
+   * - Window of the ``debug`` key
+     - PC, R0 to R31 and C0 to C18 (but C11) equal to the replay's state at
+       the thread's first wait, and every write read back
+   * - Writes of a thread that takes interrupts
+     - Equal, group by group, to those of the replay with the placed entries,
+       with at least one entry
    * - Memory words
      - The image with the stores of the simulator log applied, except the
        words of ``mask_store``, which must hold the values of
@@ -1228,15 +1339,35 @@ run, because the testbench drives none of them.
        is not zero, one fetch retry when the fetch retry rate is not zero,
        and the events of the list
 
-The list was run as ``make gatesim JOBS=2`` runs it, on the netlist of the
-current sources (275577 cells, trace off), two runs at a time beside other
-work that kept the load of the eight-core machine at 11 to 15. Every run passed, with
-the figures below, and the list took 3089 s (52 minutes), most of it in the
-two ``k_fir`` runs side by side. Icarus compiles the netlist in under a
-minute and then simulates 240 to 400 cycles a minute, depending on the case
-and the load, with 1.3 GB of memory per run. The RTL runs of the five cases
-(``dv/run_tests.py``) pass on the same sources, and ``soak_9`` passes its
-nine runs of ``dv/run_tests.py --soak 1 --soak-first 9``.
+The list was run on the netlist of the current sources (277394 cells, trace
+off), two runs at a time beside other work that kept the load of the
+eight-core machine at 12 to 15. The twelve runs from ``k_fir`` to
+``four_threads`` were run first, as ``make gatesim JOBS=2`` ran them before
+the interrupt and control cases joined the list, with the testbench of that
+time. For these cases it differed only in polling the started threads for
+WAITING one after the other. They took 3308 s (55 minutes), most of it in the two ``k_fir``
+runs side by side. The runs of ``i_irq_latency`` and ``a_step`` were then
+started with ``dv/gate/run.py --only i_irq_latency --only a_step --jobs 2``
+on the same netlist. The two ``i_irq_latency`` runs simulated only about 140
+cycles a minute side by side, so the run in mode 0 was stopped by hand after
+12 minutes, near cycle 1860, to give its place to ``a_step``. Up to then
+thread 0 had taken 11 entries, and its 140 groups of writes equalled the first
+140 of the replay with those entries placed, but the run has no verdict.
+The run of ``a_debug_regs`` in mode 0 was started alone with
+``dv/gate/run.py --case a_debug_regs --mode 0 --seed 1`` once a place was
+free, and its run in mode 1 was not made. Icarus compiles the netlist in under a minute and then
+simulates 240 to 400 cycles a minute, depending on the case and the load,
+with 1.3 GB of memory per run. Every cycle count and model count of the
+twelve runs equals that of the netlist before (275577 cells).
+
+The RTL runs of the cases (``dv/run_tests.py``) pass on the same sources: 38
+runs of the five directed cases of the list, 8 of ``i_irq_latency`` and 20 of
+``a_step`` and ``a_debug_regs``, and ``soak_9`` passes its nine runs of
+``dv/run_tests.py --soak 1 --soak-first 9``. Before the netlist runs,
+``tb_gate.sv`` and the runner were also checked by building the testbench
+with Verilator around the RTL in place of the netlist, where the six runs of
+the three new cases pass with 18 interrupt entries placed in each
+``i_irq_latency`` run. That build is not part of the project.
 
 The cycles are counted from the start of reset. A thread is seen WAITING by
 polling about every 10 cycles, so that figure can be up to about 20 cycles
@@ -1261,7 +1392,7 @@ a retry.
      - 6204
      - 0, 0, 0, 0
      - 0
-     - 1480 s
+     - 1442 s
      - Pass, and the 1024 output words match the NumPy model. The two loads of
        a packet share a row 260 times and are merged.
    * - ``k_fir``
@@ -1270,7 +1401,7 @@ a retry.
      - 9204
      - 0, 0, 0, 575
      - 746
-     - 2266 s
+     - 2336 s
      - Pass, as in mode 0, with 48 writes held back beside a retry.
    * - ``k_sad``
      - 0
@@ -1278,7 +1409,7 @@ a retry.
      - 2033
      - 0, 0, 0, 34
      - 28
-     - 322 s
+     - 308 s
      - Pass, and the 33 output words match the NumPy model.
    * - ``k_sad``
      - 1
@@ -1286,7 +1417,7 @@ a retry.
      - 1845
      - 0, 0, 0, 38
      - 34
-     - 304 s
+     - 352 s
      - Pass, as in mode 0.
    * - ``c_memop_shared``
      - 0
@@ -1294,7 +1425,7 @@ a retry.
      - 1171
      - 0, 57, 0, 9
      - 29
-     - 187 s
+     - 223 s
      - Pass. All three threads retry on a locked bank, 62 lock-reads are each
        followed by their write-unlock, and the shared word ends at 0x32.
    * - ``c_memop_shared``
@@ -1303,7 +1434,7 @@ a retry.
      - 1083
      - 0, 46, 0, 3
      - 28
-     - 191 s
+     - 212 s
      - Pass, as in mode 0.
    * - ``c_replay_other_thread``
      - 0
@@ -1311,7 +1442,7 @@ a retry.
      - 1515
      - 20, 0, 10, 39
      - 45
-     - 265 s
+     - 308 s
      - Pass. The L2 misses fall in one thread, and 81 pairs of reads are
        merged.
    * - ``c_replay_other_thread``
@@ -1320,7 +1451,7 @@ a retry.
      - 1327
      - 17, 0, 10, 32
      - 46
-     - 214 s
+     - 243 s
      - Pass, as in mode 0.
    * - ``soak_9``
      - 0
@@ -1328,7 +1459,7 @@ a retry.
      - 1904
      - 0, 3, 15, 13
      - 36
-     - 286 s
+     - 346 s
      - Pass. All four threads miss in L2, three retry on a locked bank, and the
        three shared words end at the values of the program.
    * - ``soak_9``
@@ -1337,7 +1468,7 @@ a retry.
      - 1824
      - 0, 5, 16, 13
      - 35
-     - 293 s
+     - 363 s
      - Pass, as in mode 0.
    * - ``four_threads``
      - 0
@@ -1345,7 +1476,7 @@ a retry.
      - 772
      - 0, 3, 0, 0
      - 0
-     - 122 s
+     - 161 s
      - Pass. Threads 2 and 3 retry on a locked bank. Every control output is
        known from the first cycle after reset.
    * - ``four_threads``
@@ -1354,9 +1485,46 @@ a retry.
      - 764
      - 0, 2, 0, 5
      - 3
-     - 124 s
+     - 164 s
      - Pass, as in mode 0.
-
+   * - ``a_step``
+     - 0
+     - 1213
+     - 1486
+     - 1, 0, 1, 0
+     - 0
+     - 384 s
+     - Pass. Every one of the seven steps of thread 1 ends HALTED with PC and
+       the 11 listed registers equal to the simulator state, and the steps
+       park once on a bank conflict and once on an L2 miss.
+   * - ``a_step``
+     - 1
+     - 1167
+     - 1438
+     - 1, 0, 1, 10
+     - 10
+     - 343 s
+     - Pass, as in mode 0.
+   * - ``a_debug_regs``
+     - 0
+     - 897
+     - 1294
+     - 0, 0, 0, 0
+     - 0
+     - 332 s
+     - Pass. The window of thread 0 at its wait equals the replay, the four
+       writes read back, and the thread stores the written values.
+   * - ``i_irq_latency``
+     - 1
+     - 5797
+     - 7228
+     - 7, 4, 16, 0
+     - 0
+     - 1982 s
+     - Pass. All 18 pulses of line 5 end at the handler's request, 18 entries
+       of thread 0 are placed in the replay, and its writes, its whole window
+       (but ELR) and the memory equal the replay. 258 lock-reads are each
+       followed by their write-unlock.
 Before the data model had bank conflicts, L2 misses and locks, ``four_threads``
-and ``k_sad`` passed in both modes on this netlist and on the netlists before
-it, and ``k_fir`` passed on the netlist of 279297 cells in mode 1 alone.
+and ``k_sad`` passed in both modes on the netlist of 275577 cells and on the
+netlists before it, and ``k_fir`` passed on the netlist of 279297 cells in mode 1 alone.

@@ -84,7 +84,7 @@ sources where that document gives earlier ones.
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make measure` |
 | Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +77.9 ps, 0 of 23943 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load | `make synth` (`doc/synthesis.rst`) |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. Eight of the nine layout units pass at both corners: `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched`, `eel_fetch_issue`, `eel_bypass` and `eel_fetch` at one thread (worst setup +30.3 ps at WC in `eel_bypass`, worst hold +2.1 ps at BC in `eel_flow`). `eel_regfile` at two threads and 16 registers has not passed | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
-| Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | 12 of 12 runs pass (`k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, `soak_9` and `four_threads` in both modes, ten with data and fetch retries, with bank conflicts, L2 misses and lock retries), every control output known after reset, 52 minutes with two jobs, on the netlist of 275577 cells | `make gatesim` (its four runs started one at a time with `dv/gate/run.py --case`, `doc/synthesis.rst`) |
+| Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | 16 runs on the netlist of 277394 cells, 15 with a verdict, all passing: the twelve of the list before the interrupt and control cases were added (`k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, `soak_9` and `four_threads` in both modes, ten with data and fetch retries, with bank conflicts, L2 misses and lock retries, 55 minutes with two jobs), `i_irq_latency` in mode 1 (reserved thread 0, 18 interrupt entries placed in the ISS replay from its writes), `a_step` in both modes (seven steps with PC and registers read after each) and `a_debug_regs` in mode 0 (halt at the wait, whole window read, four window writes). `i_irq_latency` in mode 0 was stopped by hand after 12 minutes without a verdict, and `a_debug_regs` in mode 1 was not run. Every control output known after reset | `make gatesim` (the twelve runs of the list before the interrupt and control cases were added, then the runs of `i_irq_latency` and `a_step` with `dv/gate/run.py --only` and `a_debug_regs` with `--case`, `doc/synthesis.rst`) |
 | Cells of `eel_fetch`: 30000 | 84563, over | `make synth` |
 | Cells of `eel_sched`: 10000 | 4177 | `make synth` |
 | Cells of `eel_regfile`: 110000 | 95986 | `make synth` |
@@ -154,14 +154,21 @@ unit, which the layout item below does not meet.
   testbench, because the instruction memory model of the core testbench
   answers ERROR by address only.
 - The `$isunknown` assertions on the ports cannot fail under Verilator, which
-  simulates two states, so known control outputs are checked only by the twelve
-  gate-level runs in Icarus (`make gatesim`). They include bank conflicts, L2
-  misses in all four threads of one program, lock retries of several threads and
-  `k_fir` in both modes, but no interrupt, control test, reservation or reset in
-  mid-traffic. Their data memory model is a second implementation of the rules
-  of `tb_dmem`, because Icarus cannot compile `tb_dmem`, and the random streams
-  of the two simulators differ, so a gate-level run does not repeat the retries
-  of the RTL run with the same seed.
+  simulates two states, so known control outputs are checked only by the
+  gate-level runs in Icarus (`make gatesim`). On the current netlist 15 runs
+  have a verdict. They include bank conflicts, L2 misses in all four threads of
+  one program, lock retries of several threads, `k_fir` in both modes, the
+  interrupts of reserved thread 0 in mode 1 only (`i_irq_latency`, without
+  injected retries), single steps with window reads (`a_step`) in both modes
+  and a halt with window reads and writes (`a_debug_regs`) in mode 0 only, but
+  no reset in mid-traffic and none of the control tests of the `ctl` key.
+  The netlist has no commit trace, so the gate-level testbench
+  ends a pulse at the handler's data request to an entry mark instead of at the
+  entry, places the entries for the ISS replay from the writes of the thread,
+  and makes none of the checks of the timed log. Its data memory model is a
+  second implementation of the rules of `tb_dmem`, because Icarus cannot
+  compile `tb_dmem`, and the random streams of the two simulators differ, so a
+  gate-level run does not repeat the retries of the RTL run with the same seed.
 - The protocol and replay models leave out parts of the design, which
   `doc/models.rst` lists. Neither model has cycles or turns, so the entry hold
   is modelled but the 12-cycle latency it protects is not, and the run with the
@@ -206,7 +213,7 @@ make lint test elab formal coverage mutants
 | `make synth` | Synthesis of the full-size core on ASAP7 with the trace off and timing at the slow corner (`doc/synthesis.rst`), outside CI |
 | `make synth-unit UNIT=... PARAMS=...` | The same for one unit alone, outside CI |
 | `make pnr` | Layout with the OpenROAD flow unit by unit from one `syn/config.mk` and one SDC, `eel_regfile` at 2 threads and 16 registers beside its largest bypass port (`eel_bypass`) alone, `eel_fetch` at one thread beside its S select and R register (`eel_fetch_issue`) alone at four threads, every other unit at full size, both corners (`doc/synthesis.rst`), outside CI |
-| `make gatesim` | The netlist of `make synth` in Icarus Verilog with the ASAP7 cell models, started from X, running `k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, the soak program of seed 9 and `four_threads` in both modes, with a data memory model that has the bank conflicts, L2 misses and locks of the core testbench's, and data and fetch retries in ten of the twelve runs, checked against the ISS through memory and debug-window reads and against the NumPy model, outside CI (`doc/synthesis.rst`) |
+| `make gatesim` | The netlist of `make synth` in Icarus Verilog with the ASAP7 cell models, started from X, running `k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, the soak program of seed 9, `four_threads`, `i_irq_latency` (interrupts of reserved thread 0), `a_step` (single steps) and `a_debug_regs` (halt, register window reads and writes) in both modes, with a data memory model that has the bank conflicts, L2 misses and locks of the core testbench's, and data and fetch retries in twelve of the eighteen runs, checked against the ISS (for `i_irq_latency` its replay with the entries placed from the thread's writes) through memory and debug-window reads and against the NumPy model, outside CI (`doc/synthesis.rst`) |
 
 The Murphi models need `rumur`, which Debian serves under that name.
 
