@@ -98,10 +98,10 @@ sources where that document gives earlier ones.
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed, 1 proved equivalent with eqy, none waived, on the final RTL | `make mutants` (`doc/mutants.rst`) |
 | Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 28 of 28 runs give their expected result, the registered W decision, the reserved thread's interrupt entry and the entry hold included | `make model` (`doc/models.rst`) |
 | Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | 2760 new programs, 360 in eighteen shapes and 2400 in twenty (streaming loops with post-increment, `mux`, `combine` and predicate logic added), 23880 runs, 3 failed, all 13-cycle `IrqLatency` stops of the two forms fixed since (a `wait` in the cycle after the rise, and a line dropped before its entry). The three failing programs pass all their runs on the current sources. No run differed from the ISS, hung or showed an X. The earlier campaigns (1600 and 133 programs, each with one such failure) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=8000000 SOAK_SEEDS=180` twice and `make soak SOAK_FIRST=8100000 SOAK_SEEDS=200` in twelve steps, the reruns with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
-| CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 49 minutes on two cores, beside layout runs on the other cores | `.ci/run` |
+| CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 49 minutes on two cores on the sources before the last interrupt and debug changes; 32.5 minutes on eight shared cores on the final sources | `.ci/run` |
 
-The four performance figures were confirmed with `make measure JOBS=2` on
-the current sources (15 passed, 0 failed). The stage-by-stage slack of
+The four performance figures are those of the `RESULT` lines of `make test`
+in the `.ci/run` on the final sources. The stage-by-stage slack of
 `make synth`, the per-unit layout figures and the gate-level cycle counts are
 in `doc/synthesis.rst`, and the earlier soak campaigns in `dv/tb/README.rst`.
 
@@ -261,10 +261,13 @@ jobs.
 Each figure is the wall time of one target, run in the order of the test
 command from a fresh clone in one build folder with an empty HOME, pinned to
 two cores with `taskset -c 0,1`, on an earlier suite of about 630 top-level
-runs, with the tools already installed. The whole of `.ci/run` on the current
-sources (736 top-level results from 712 testbench runs, of which 12 are
-known issues), from a fresh clone
-with an empty HOME and pinned to two cores with `taskset`, took 49 minutes,
-beside layout runs on the other cores of the machine. The longest chain of `make
+runs, with the tools already installed. The whole of `.ci/run` on the
+sources before the last interrupt and debug changes (736 top-level results,
+12 of them known issues), from a fresh clone with an empty HOME and pinned to
+two cores with `taskset`, took 49 minutes beside layout runs on the other
+cores of the machine. On the final sources (802 top-level results, 3 of them
+known issues) it passed in 32.5 minutes from a fresh clone with an empty
+HOME on all eight cores of a machine shared with layout and gate-level runs,
+and it has not been timed on two cores. The longest chain of `make
 test` and `make coverage` is the register file unit testbench, whose two
 configurations each build and then run 100,000 cycles one after the other.
