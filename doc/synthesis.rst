@@ -959,17 +959,17 @@ not negative at WC and BC.
      - Pass
    * - ``eel_flow``
      - WC
-     - 25959
-     - 2976.3
-     - +46.1
-     - +51.0
+     - 26072
+     - 2986.5
+     - +113.2
+     - +24.5
      - Pass
    * - ``eel_flow``
      - BC
-     - 25959
-     - 2976.3
-     - +325.9
-     - +2.1
+     - 26072
+     - 2986.5
+     - +330.4
+     - +14.6
      - Pass
    * - ``eel_sched``
      - WC
