@@ -83,7 +83,7 @@ sources where that document gives earlier ones.
 | Dynamic-mode speedup: one thread running dependent ALU-only packets reaches at least 1.8 times its interleaved packet rate (*Requirements*, Targets) | 2.00 (`m_dyn_chain`) | `make measure` |
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make measure` |
 | Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +13.1 ps, 0 of 23953 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load | `make synth` (`doc/synthesis.rst`) |
-| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. Eight of the nine layout units pass at both corners: `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched`, `eel_fetch_issue`, `eel_bypass` and `eel_fetch` at one thread (worst setup +30.3 ps at WC in `eel_bypass`, worst hold +7.4 ps at BC in `eel_fetch`). `eel_regfile` at two threads and 16 registers has not passed | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
+| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. Eight of the nine layout units pass at both corners: `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched`, `eel_fetch_issue`, `eel_bypass` and `eel_fetch` at one thread (worst setup +30.3 ps at WC in `eel_bypass`, worst hold +7.4 ps at BC in `eel_fetch`). `eel_regfile` at two threads and 16 registers has not finished a layout: its run was stopped in detailed routing with 15376 violations left after three passes | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
 | Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | 16 runs on the netlist of 277394 cells, 15 with a verdict, all passing: the twelve of the list before the interrupt and control cases were added (`k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, `soak_9` and `four_threads` in both modes, ten with data and fetch retries, with bank conflicts, L2 misses and lock retries, 55 minutes with two jobs), `i_irq_latency` in mode 1 (reserved thread 0, 18 interrupt entries placed in the ISS replay from its writes), `a_step` in both modes (seven steps with PC and registers read after each) and `a_debug_regs` in mode 0 (halt at the wait, whole window read, four window writes). `i_irq_latency` in mode 0 was stopped by hand after 12 minutes without a verdict, and `a_debug_regs` in mode 1 was not run. Every control output known after reset | `make gatesim` (the twelve runs of the list before the interrupt and control cases were added, then the runs of `i_irq_latency` and `a_step` with `dv/gate/run.py --only` and `a_debug_regs` with `--case`, `doc/synthesis.rst`) |
 | Cells of `eel_fetch`: 30000 | 85884, over | `make synth` |
 | Cells of `eel_sched`: 10000 | 4174 | `make synth` |
