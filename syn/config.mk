@@ -62,6 +62,12 @@ EEL_LAYOUT_PINS_eel_flow = -min_distance 1 -min_distance_in_tracks
 EEL_LAYOUT_PINS_eel_fetch = -min_distance 1 -min_distance_in_tracks
 EEL_LAYOUT_PINS_eel_regfile = -min_distance 1 -min_distance_in_tracks
 
+# The register file's detailed routing still had 15376 violations after three
+# passes at 50% utilization and a placement density of 0.60, so its cells are
+# spread over a larger die to lower the routing demand per area.
+EEL_LAYOUT_UTIL_eel_regfile = 35
+EEL_LAYOUT_DENSITY_eel_regfile = 0.50
+
 # eel_fetch_issue has 2946 ports on 511 um2 of cells. The edge of a die for
 # 50% utilization has about 2840 tracks, too few even one track apart, so its
 # pins are placed one track apart on a die for 25% utilization, whose edge
@@ -102,4 +108,4 @@ endif
 
 # floorplan and placement
 export CORE_UTILIZATION = $(or $(EEL_LAYOUT_UTIL_$(EEL_TOP)),50)
-export PLACE_DENSITY = 0.60
+export PLACE_DENSITY = $(or $(EEL_LAYOUT_DENSITY_$(EEL_TOP)),0.60)
