@@ -73,10 +73,13 @@ Constraints
      - 20 ps
      - The skew estimate alone, because jitter moves the launching and the
        capturing edge of a hold check together.
-   * - Clock uncertainty after clock tree synthesis
-     - 20 ps setup, 0 ps hold
-     - The tree exists and its skew is timed with propagated clocks, so only
-       the jitter is left. ``syn/post_cts.tcl`` sets it in layout.
+   * - Clock uncertainty after clock tree synthesis, unit layout
+     - 20 ps setup, 0 ps hold, and the port delays moved by 30 ps later and
+       20 ps earlier
+     - Inside the unit the tree exists and its skew is timed with propagated
+       clocks, so only the jitter is left. A path through a unit port keeps
+       the full 50 ps and 20 ps, because its other end is in a unit whose tree
+       was built apart. ``syn/post_cts.tcl`` sets both in layout.
    * - Core input transition
      - 40 ps
      - A core input is taken to be driven by a flop or buffer of the memory
@@ -149,6 +152,32 @@ once per path. The budgets therefore share the period less the setup
 uncertainty, 2450 ps, and the output delay of a driving port and the input
 delay of every port that it drives add up to 2450 ps. Their minimum delays
 add up to the hold uncertainty of 20 ps.
+
+The units add up to the core as follows. A path from a flop of unit A to a
+flop of unit B is allowed ``2500 - 50 - O`` ps in A, where ``O`` is the output
+delay of its port, and ``2500 - 50 - I`` ps less the setup time in B, where
+``I`` is the input delay. With ``O + I = 2450`` the two parts add up to
+2450 ps less the setup time, the period less the jitter and a 30 ps allowance
+for the difference between the insertion delays of the two units' trees in
+the assembled core. For hold, A must hold its output ``20 - m_A`` ps past the
+edge and B must add ``20 + t_hold - m_B`` ps, so with ``m_A + m_B = 20`` the
+two parts add up to the hold time and a 20 ps allowance for the same
+difference the other way round. Each unit is timed against the clock at one
+of its own flops (the reference pin below), so the allowances cover the
+difference between the two reference flops. Passing units therefore give a
+core that meets setup and hold at both corners, provided that the tree of
+the assembled core keeps the reference flops of any two units within 30 ps
+for setup and 20 ps for hold. A pass-through limit is charged the same
+uncertainty once, so a path through several units keeps one allowance per
+crossing.
+
+After its clock tree a unit is timed with propagated clocks, so its paths
+from flop to flop need only the jitter. ``syn/post_cts.tcl`` therefore sets
+the uncertainty to 20 ps for setup and 0 ps for hold, and moves every port
+delay by the dropped terms, 30 ps later for the maximum and 20 ps earlier for
+the minimum, and every pass-through limit by the same 30 ps and 20 ps. Each
+unit's share of a path through its ports is then what it was before the tree,
+and the sums above hold in every stage and in the sign-off.
 
 The net between two units is split on its worst path. The pin that drives
 it gives the latest arrival ``a`` and the earliest required time over both
@@ -844,10 +873,11 @@ the later stages read them from that file. The timing repair of the clock
 tree stage runs before the hook, so it would see the skew estimate and the
 pass-through limits below without their latency. It is skipped in layout
 (``SKIP_CTS_REPAIR_TIMING``), and setup and hold are repaired after global
-routing against the final constraints. The budgets
-share the period less the full 50 ps, so after the tree each unit gets back
-the 30 ps of the estimate against its own skew, which the propagated clock
-now times.
+routing against the final constraints. The hook also moves the port delays
+and the pass-through limits by the dropped terms (see Unit port budgets above), so
+that only the paths inside the unit get the skew estimate back, and
+``syn/pnr_report.py`` fails a unit whose clock tree log lacks the hook's
+three lines.
 
 With a propagated clock OpenSTA adds the insertion delay of the reference
 flop to the arrival at every input, but a ``set_max_delay`` or

@@ -266,6 +266,7 @@ def grt_report(args, unit):
     logs = work / "logs" / PLATFORM / unit / VARIANT
     results = work / "results" / PLATFORM / unit / VARIANT
     check_stages(logs, "5_1_grt.log")
+    check_post_cts(logs)
     for name in ("5_1_grt.odb", "5_1_grt.sdc"):
         if not (results / name).is_file():
             raise ReportError(f"{name} is missing")
@@ -279,12 +280,25 @@ def grt_report(args, unit):
     return rows, ["global route only: no net is routed and no router DRC check has run"] + problems
 
 
+def check_post_cts(logs):
+    """The clock tree stage must have run syn/post_cts.tcl to its end."""
+    log = logs / "4_1_cts.log"
+    if not log.is_file():
+        raise ReportError("4_1_cts.log is missing")
+    text = log.read_text()
+    for line in ("post_cts: clock uncertainty", "post_cts: port delays moved",
+                 "post_cts: pass-through limits raised"):
+        if line not in text:
+            raise ReportError(f"4_1_cts.log lacks '{line}', so the unit was timed without syn/post_cts.tcl")
+
+
 def unit_report(args, unit):
     work = args.build.resolve()
     logs = work / "logs" / PLATFORM / unit / VARIANT
     reports = work / "reports" / PLATFORM / unit / VARIANT
     results = work / "results" / PLATFORM / unit / VARIANT
     check_stages(logs, STAGE_LOGS[-1])
+    check_post_cts(logs)
     for name in ("6_final.odb", "6_final.sdc", "6_final.spef", "6_final.v"):
         if not (results / name).is_file():
             raise ReportError(f"{name} is missing")
