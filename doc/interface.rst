@@ -343,11 +343,16 @@ AXI4-Lite control port
 ----------------------
 
 The slave accepts one write and one read at a time. Reads are accepted only in
-odd cycles after reset and write addresses and data only in even cycles, so no
-ready depends on a valid of the same cycle. A write completes when both
+odd cycles and write addresses and data only in even cycles, so no ready
+depends on a valid of the same cycle. Cycle 0 is the first cycle in which
+``rst_ni`` is high. Nothing is accepted in it, so the first read can be
+accepted in cycle 1 and the first write in cycle 2. A write completes when both
 its address and data have been accepted, and every response has OKAY (0),
 SLVERR (2) or DECERR (3). An address that maps to no register answers DECERR.
-Byte strobes other than all ones answer SLVERR and write nothing.
+An address whose bits 1:0 are not zero maps to no register, and DECERR takes
+precedence over SLVERR. A write of a register that is read-only answers SLVERR
+and writes nothing. Byte strobes other than all ones answer SLVERR and write
+nothing.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -506,9 +511,8 @@ when the micro-op commits, and no other transfer is accepted meanwhile. No
 redirect of the halted thread removes the micro-op, so once issued it always
 commits. Debug writes do not appear in the commit trace. C[11] returns PC
 without a micro-op. A write of C[11] or C[18] answers SLVERR, and C[19] to
-C[31] and R[n] at or above ``NUM_GPRS`` answer DECERR. A write of a register
-that is read-only answers SLVERR. Access to PC, R[n] or C[n] of a
-thread that is not HALTED answers SLVERR and has no effect. A thread counts
+C[31] and R[n] at or above ``NUM_GPRS`` answer DECERR. Access to PC, R[n] or
+C[n] of a thread that is not HALTED answers SLVERR and has no effect. A thread counts
 as running from the cycle after the write of its start or step is accepted,
 although its STATE reads HALTED for one more cycle, so an access taken in that
 cycle answers SLVERR as well. A start or step written then is ignored. A thread of a
@@ -574,7 +578,7 @@ assertion except ``CoreQuietInReset`` is disabled while ``rst_ni`` is low.
        same cycle
    * - ``CoreAxiReadPhase``, ``CoreAxiWritePhase``
      - ``arready`` is high only in odd cycles and ``awready`` and ``wready``
-       only in even cycles, counting the first cycle after reset as cycle 0
+       only in even cycles, numbered as for the control port
    * - ``CoreAxiRespCode``
      - No response is EXOKAY
    * - ``CoreAxiStrobeError``
