@@ -384,7 +384,9 @@ Global registers
    * - 0x010 + 4t
      - ISSUED[t]
      - RO
-     - Packets of thread t issued
+     - Packets of thread t issued. Every issue counts, a replay and a packet
+       later removed included, and no micro-op does. Zero for a thread at or
+       above ``NUM_THREADS``.
    * - 0x020
      - MACS
      - RO
@@ -394,7 +396,8 @@ Global registers
    * - 0x024
      - EMPTY
      - RO
-     - Cycles in which no packet issued
+     - Cycles in which neither a packet nor a memop write micro-op issued. A
+       cycle of an entry or debug micro-op counts.
    * - 0x028
      - RETRIES
      - RO
@@ -402,7 +405,7 @@ Global registers
    * - 0x02C
      - PERF_CLEAR
      - WO
-     - Writing 1 to bit 0 clears the counters above
+     - Writing 1 to bit 0 clears the counters above. Reads as zero.
 
 Interrupt registers
 ~~~~~~~~~~~~~~~~~~~

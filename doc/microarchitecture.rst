@@ -848,9 +848,7 @@ The first pass commits the packet's registers, PC and loop counts in W. With
 the trace built, its record is held and sent at the write micro-op's W with
 the write-unlock merged into ``st``, so a memop packet has one record. The
 write micro-op commits nothing else, never redirects and never parks or
-faults. A step or a wait of a memop packet ends at the write micro-op's W. The
-write micro-op is not counted in ISSUED, and a cycle in which it issues is not
-counted in EMPTY.
+faults. A step or a wait of a memop packet ends at the write micro-op's W.
 
 To bound starvation, a new memop first pass is held while another thread has
 been woken and has not re-issued its parked packet. The hold rests on these

@@ -161,8 +161,6 @@ unit, which the layout item below does not meet.
 - ISSUED[t] and EMPTY are checked against bounds, not exact values, because
   packets that issue and are removed leave no record in the timed log, and
   EMPTY has a lower bound only in runs without memops and interrupt entries.
-  The cycles of debug and entry micro-ops count as EMPTY, which the
-  specification does not settle.
 - The two-thread runs of the core are not part of `make coverage` or `make
   mutants`, which build the four-thread core only. The loop-start line
   answered ERROR in `eel_fetch_thread` is reached only by the fetch unit
