@@ -432,13 +432,16 @@ Interrupt registers
    * - 0x180 + 4k
      - IRQ_CFG[k]
      - RW
-     - Bits 1:0 target thread, bits 7:4 priority (15 is highest)
+     - Bits 1:0 target thread, bits 7:4 priority (15 is highest). Other bits
+       read as zero. A line whose target is at or above ``NUM_THREADS`` is
+       never taken.
 
 The lines are sampled into IRQ_RAW in every cycle. In the next cycle the
 enabled pending line of the highest priority among the lines that target a
 thread is registered as that thread's request, and a tie goes to the lower
-line number. The lines are level-sensitive, so the request follows the line
-and a handler must clear its source before it returns.
+line number. A write of IRQ_ENABLE or IRQ_CFG is used from the cycle in which
+its response is given. The lines are level-sensitive, so the request follows
+the line and a handler must clear its source before it returns.
 
 A thread takes its request at its next packet boundary when STATUS.IE is set
 and the thread is running or parked, not stepping and not being halted. It
@@ -452,15 +455,18 @@ routed to it whatever IE is, and takes the interrupt only if IE is set.
 Handlers are not nested by hardware.
 
 The first handler packet of the reserved thread issues at most 12 cycles after
-its line is asserted, in both modes and under data and fetch retries. The
-bound assumes that the packet at the vector neither ends nor sets up a
-hardware loop and that EVB and the reservation have not changed in the last
-ten cycles. Other threads fetch the vector after the entry.
+its line is asserted (its first selection in S, also when it then parks), in
+both modes and under data and fetch retries. The bound assumes that the packet
+at the vector writes no loop register (no loop setup, loop-end mark or tfrcr to
+SA0, LC0, SA1 or LC1) and that EVB and the reservation have not changed in the
+last ten cycles. Other threads fetch the vector after the entry.
 
 A line that drops before its entry is made is owed no entry. The entry is made
 in W, by the entry micro-op or by a packet that would park, so a short pulse
 can be missed. A line that drops after the micro-op was sent is still taken
-unless an older packet faults or parks.
+unless an older packet faults or parks. The same holds when the line is
+disabled or moved to another thread, so a line moved while it is pending can
+be taken by both threads.
 When a line is dropped in this way, the bound holds from the rise of the line
 that is taken next.
 
