@@ -485,7 +485,8 @@ Thread t has a block at 0x400 + 0x200 t.
    * - 0x000
      - CTRL
      - WO
-     - Bit 0 start, bit 1 halt, bit 2 resume, bit 3 step. Reads as zero.
+     - Bit 0 start, bit 1 halt, bit 2 resume, bit 3 step. A write must set at
+       most one bit. Reads as zero.
    * - 0x004
      - STATE
      - RO
@@ -505,14 +506,16 @@ Thread t has a block at 0x400 + 0x200 t.
      - Control register n, only while HALTED
 
 Start moves a HALTED thread to RUNNING at PC. Halt stops a thread at its next
-packet boundary, abandoning a parked packet. Resume ends WAITING. Step runs one
-packet of a HALTED thread and halts it again. Start and step are ignored unless
-the thread is HALTED, and resume unless it is WAITING.
+packet boundary, abandoning a parked packet. A halt of a WAITING thread acts at
+once, and PC then holds the packet after the wait. Resume ends WAITING. Step
+runs one packet of a HALTED thread and halts it again. Start and step are
+ignored unless the thread is HALTED, and resume unless it is WAITING.
 
 A stepped packet that parks waits for its wake and replays. The step ends when
 the packet commits, after its memop write pass, or takes an exception, and the
-thread then halts at the next packet or at the handler. A stepped thread takes
-no interrupt.
+thread then halts at the next packet or at the handler. A stepped packet with a
+wait halts the thread at the next packet without waiting. A stepped thread
+takes no interrupt.
 
 R[n] and C[n] are accessed by a debug micro-op that the thread issues in its
 own turn through the normal operand and commit paths. The response is given
