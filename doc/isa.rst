@@ -623,14 +623,14 @@ operations.
      - unsigned minimum per lane
    * - 6
      - vcmp.eq
-     - P(rd[1:0]) bit i = result of the lane that holds byte i. rd[4:2] must
-       be zero.
+     - P(rd[1:0]) bit i = (Rss == Rtt) in the lane of size z that holds
+       byte i. rd[4:2] must be zero.
    * - 7
      - vcmp.gt
-     - signed, as vcmp.eq
+     - As vcmp.eq with (Rss > Rtt), signed
    * - 8
      - vcmp.gtu
-     - unsigned, as vcmp.eq
+     - As vcmp.eq with (Rss > Rtt), unsigned
    * - 9
      - vasl
      - Rdd = Rss << (Rt mod lane bits) per lane. rt is a single register.
@@ -663,7 +663,7 @@ operations.
        sat is set. rt is a single register.
    * - 18
      - vmpyh
-     - Rdd.h[i] = high half of f(Rss.h[i] * Rtt.h[i]) for four lanes, signed
+     - Rdd.h[i] = bits 31:16 of f(Rss.h[i] * Rtt.h[i]) for four lanes, signed
    * - 19
      - vmpywh
      - Rdd.w[i] = bits 47:16 of f(Rss.w[i] * Rt.h[i]) for two lanes, signed.
@@ -752,6 +752,7 @@ give. USR.OVF is set when a saturation changes a result.
 For vmpyh and vmpywh, f(p) shifts p left by one when aux[1] is set (fractional),
 adds 0x8000 when aux[0] is set (rounding), and saturates the result to 32 bits
 (vmpyh) or 48 bits (vmpywh) when sat is set, before the high part is taken.
+Without sat, vmpyh takes bits 31:16 also when f(p) does not fit in 32 bits.
 
 Complex multiply. Rs and Rt each hold a complex number with the real part in
 bits 15:0 and the imaginary part in bits 31:16. With a = Rs.re, b = Rs.im,
@@ -791,9 +792,9 @@ A duplex word has parse bits 00 and holds two subinstructions, one in each
    31:30 00 | 29:16 subinstruction for D1
    15:14 loop-end marks | 13:0 subinstruction for D0
 
-Note that the loop-end marks of a duplex are in bits 15:14. Subinstruction
-fields r3 name R0 to R7, r4 name R0 to R15, and p3 names the pairs R1:0 to
-R15:14 (register 2 * p3).
+Note that the loop-end marks of a duplex are in bits 15:14 (bit 14 ends loop 0,
+bit 15 ends loop 1). Subinstruction fields r3 name R0 to R7, r4 name R0 to
+R15, and p3 names the pairs R1:0 to R15:14 (register 2 * p3).
 
 .. list-table::
    :header-rows: 1
