@@ -343,11 +343,16 @@ AXI4-Lite control port
 ----------------------
 
 The slave accepts one write and one read at a time. Reads are accepted only in
-odd cycles after reset and write addresses and data only in even cycles, so no
-ready depends on a valid of the same cycle. A write completes when both
+odd cycles and write addresses and data only in even cycles, so no ready
+depends on a valid of the same cycle. Cycle 0 is the first cycle in which
+``rst_ni`` is high. Nothing is accepted in it, so the first read can be
+accepted in cycle 1 and the first write in cycle 2. A write completes when both
 its address and data have been accepted, and every response has OKAY (0),
 SLVERR (2) or DECERR (3). An address that maps to no register answers DECERR.
-Byte strobes other than all ones answer SLVERR and write nothing.
+An address whose bits 1:0 are not zero maps to no register, and DECERR takes
+precedence over SLVERR. A write of a register that is read-only answers SLVERR
+and writes nothing. Byte strobes other than all ones answer SLVERR and write
+nothing.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -379,7 +384,9 @@ Global registers
    * - 0x010 + 4t
      - ISSUED[t]
      - RO
-     - Packets of thread t issued
+     - Packets of thread t issued. Every issue counts, a replay and a packet
+       later removed included, and no micro-op does. Zero for a thread at or
+       above ``NUM_THREADS``.
    * - 0x020
      - MACS
      - RO
@@ -389,7 +396,8 @@ Global registers
    * - 0x024
      - EMPTY
      - RO
-     - Cycles in which no packet issued
+     - Cycles in which neither a packet nor a memop write micro-op issued. A
+       cycle of an entry or debug micro-op counts.
    * - 0x028
      - RETRIES
      - RO
@@ -397,7 +405,7 @@ Global registers
    * - 0x02C
      - PERF_CLEAR
      - WO
-     - Writing 1 to bit 0 clears the counters above
+     - Writing 1 to bit 0 clears the counters above. Reads as zero.
 
 Interrupt registers
 ~~~~~~~~~~~~~~~~~~~
@@ -424,13 +432,16 @@ Interrupt registers
    * - 0x180 + 4k
      - IRQ_CFG[k]
      - RW
-     - Bits 1:0 target thread, bits 7:4 priority (15 is highest)
+     - Bits 1:0 target thread, bits 7:4 priority (15 is highest). Other bits
+       read as zero. A line whose target is at or above ``NUM_THREADS`` is
+       never taken.
 
 The lines are sampled into IRQ_RAW in every cycle. In the next cycle the
 enabled pending line of the highest priority among the lines that target a
 thread is registered as that thread's request, and a tie goes to the lower
-line number. The lines are level-sensitive, so the request follows the line
-and a handler must clear its source before it returns.
+line number. A write of IRQ_ENABLE or IRQ_CFG is used from the cycle in which
+its response is given. The lines are level-sensitive, so the request follows
+the line and a handler must clear its source before it returns.
 
 A thread takes its request at its next packet boundary when STATUS.IE is set
 and the thread is running or parked, not stepping and not being halted. It
@@ -444,15 +455,18 @@ routed to it whatever IE is, and takes the interrupt only if IE is set.
 Handlers are not nested by hardware.
 
 The first handler packet of the reserved thread issues at most 12 cycles after
-its line is asserted, in both modes and under data and fetch retries. The
-bound assumes that the packet at the vector neither ends nor sets up a
-hardware loop and that EVB and the reservation have not changed in the last
-ten cycles. Other threads fetch the vector after the entry.
+its line is asserted (its first selection in S, also when it then parks), in
+both modes and under data and fetch retries. The bound assumes that the packet
+at the vector writes no loop register (no loop setup, loop-end mark or tfrcr to
+SA0, LC0, SA1 or LC1) and that EVB and the reservation have not changed in the
+last ten cycles. Other threads fetch the vector after the entry.
 
 A line that drops before its entry is made is owed no entry. The entry is made
 in W, by the entry micro-op or by a packet that would park, so a short pulse
 can be missed. A line that drops after the micro-op was sent is still taken
-unless an older packet faults or parks.
+unless an older packet faults or parks. The same holds when the line is
+disabled or moved to another thread, so a line moved while it is pending can
+be taken by both threads.
 When a line is dropped in this way, the bound holds from the rise of the line
 that is taken next.
 
@@ -471,7 +485,8 @@ Thread t has a block at 0x400 + 0x200 t.
    * - 0x000
      - CTRL
      - WO
-     - Bit 0 start, bit 1 halt, bit 2 resume, bit 3 step. Reads as zero.
+     - Bit 0 start, bit 1 halt, bit 2 resume, bit 3 step. A write must set at
+       most one bit. Reads as zero.
    * - 0x004
      - STATE
      - RO
@@ -491,14 +506,16 @@ Thread t has a block at 0x400 + 0x200 t.
      - Control register n, only while HALTED
 
 Start moves a HALTED thread to RUNNING at PC. Halt stops a thread at its next
-packet boundary, abandoning a parked packet. Resume ends WAITING. Step runs one
-packet of a HALTED thread and halts it again. Start and step are ignored unless
-the thread is HALTED, and resume unless it is WAITING.
+packet boundary, abandoning a parked packet. A halt of a WAITING thread acts at
+once, and PC then holds the packet after the wait. Resume ends WAITING. Step
+runs one packet of a HALTED thread and halts it again. Start and step are
+ignored unless the thread is HALTED, and resume unless it is WAITING.
 
 A stepped packet that parks waits for its wake and replays. The step ends when
 the packet commits, after its memop write pass, or takes an exception, and the
-thread then halts at the next packet or at the handler. A stepped thread takes
-no interrupt.
+thread then halts at the next packet or at the handler. A stepped packet with a
+wait halts the thread at the next packet without waiting. A stepped thread
+takes no interrupt.
 
 R[n] and C[n] are accessed by a debug micro-op that the thread issues in its
 own turn through the normal operand and commit paths. The response is given
@@ -506,9 +523,8 @@ when the micro-op commits, and no other transfer is accepted meanwhile. No
 redirect of the halted thread removes the micro-op, so once issued it always
 commits. Debug writes do not appear in the commit trace. C[11] returns PC
 without a micro-op. A write of C[11] or C[18] answers SLVERR, and C[19] to
-C[31] and R[n] at or above ``NUM_GPRS`` answer DECERR. A write of a register
-that is read-only answers SLVERR. Access to PC, R[n] or C[n] of a
-thread that is not HALTED answers SLVERR and has no effect. A thread counts
+C[31] and R[n] at or above ``NUM_GPRS`` answer DECERR. Access to PC, R[n] or
+C[n] of a thread that is not HALTED answers SLVERR and has no effect. A thread counts
 as running from the cycle after the write of its start or step is accepted,
 although its STATE reads HALTED for one more cycle, so an access taken in that
 cycle answers SLVERR as well. A start or step written then is ignored. A thread of a
@@ -574,7 +590,7 @@ assertion except ``CoreQuietInReset`` is disabled while ``rst_ni`` is low.
        same cycle
    * - ``CoreAxiReadPhase``, ``CoreAxiWritePhase``
      - ``arready`` is high only in odd cycles and ``awready`` and ``wready``
-       only in even cycles, counting the first cycle after reset as cycle 0
+       only in even cycles, numbered as for the control port
    * - ``CoreAxiRespCode``
      - No response is EXOKAY
    * - ``CoreAxiStrobeError``
