@@ -496,6 +496,9 @@ Thread t has a block at 0x400 + 0x200 t.
      - PC
      - RW
      - The address of the thread's next packet. Written only while HALTED.
+       Bits 1:0 of a write are ignored. They read as zero unless the thread
+       returned by rte, or took a loop back edge, to an ELR, SA0 or SA1 value
+       written with them set, because those targets are used as written.
    * - 0x080 + 4n
      - R[n]
      - RW
