@@ -337,8 +337,12 @@ module tb_ctl
   dbg_req_t    dbg_seen;
   bit          dbg_expect = 0;
 
+  // registers that a debug write has set, keyed by {tid, cr, num}
+  logic [31:0] dbg_regs[bit [7:0]];
+
   function automatic logic [31:0] window_value(input tid_t tid, input logic cr,
                                                input logic [4:0] num);
+    if (dbg_regs.exists({tid, cr, num})) return dbg_regs[{tid, cr, num}];
     return {8'hD0 | 8'(tid), 7'd0, cr, 11'd0, num};
   endfunction
 
@@ -352,13 +356,18 @@ module tb_ctl
           fail($sformatf("debug micro-op for thread %0d, which is not halted", dbg_req.tid));
         dbg_seen = dbg_req;
         repeat ($urandom_range(2, 12)) @(posedge clk);
+        // the other channel may still hold the response of an earlier transfer
         checks++;
-        if (bvalid || rvalid) fail("response given before the micro-op finished");
+        if (dbg_req.write ? bvalid : rvalid) fail("response given before the micro-op finished");
         dbg_rsp.valid <= 1'b1;
         dbg_rsp.data  <= dbg_req.write ? 32'hBAD0_BAD0 :
                          window_value(dbg_req.tid, dbg_req.cr, dbg_req.num);
-        if (dbg_req.write) dbg_writes++;
-        else dbg_reads++;
+        if (dbg_req.write) begin
+          dbg_regs[{dbg_req.tid, dbg_req.cr, dbg_req.num}] = dbg_req.data;
+          dbg_writes++;
+        end else begin
+          dbg_reads++;
+        end
         @(posedge clk);
         dbg_rsp <= '0;
       end
@@ -587,6 +596,137 @@ module tb_ctl
     end
   endtask
 
+  // debug accesses behind a response that the master holds
+  int unsigned read_beside_b = 0;
+  int unsigned write_beside_r = 0;
+
+  always @(posedge clk) begin
+    if (dbg_req.valid && !dbg_req.write && bvalid) read_beside_b <= read_beside_b + 1;
+    if (dbg_req.valid && dbg_req.write && rvalid) write_beside_r <= write_beside_r + 1;
+  end
+
+  // A debug write of R5 is answered while BREADY is held low, and a debug read
+  // of R5 is presented from the cycle after the write is accepted. With
+  // read_first the roles are swapped, and the read returns the older value.
+  task automatic held_response(input int t, input bit read_first, input int unsigned hold);
+    logic [AxiAddrW-1:0] addr;
+    logic [31:0]         older;
+    logic [31:0]         value;
+    logic [31:0]         data;
+    logic [ 1:0]         bresp_seen;
+    logic [ 1:0]         rresp_seen;
+    bit                  first_taken;
+    bit                  second_done;
+
+    addr = 12'h400 + 12'(t * 12'h200) + 12'h080 + 12'h4 * 12'd5;
+    older = window_value(tid_t'(t), 1'b0, 5'd5);
+    value = $urandom();
+    first_taken = 0;
+    second_done = 0;
+    bresp_seen = 2'bxx;
+    rresp_seen = 2'bxx;
+    data = 'x;
+
+    fork
+      begin
+        int unsigned waited;
+        bit          aw_done;
+        bit          w_done;
+
+        if (read_first) wait (first_taken);
+        awvalid <= 1'b1;
+        awaddr  <= addr;
+        wvalid  <= 1'b1;
+        wdata   <= value;
+        wstrb   <= 4'hF;
+        aw_done = 0;
+        w_done = 0;
+        waited = 0;
+        while (!(aw_done && w_done) && waited <= Timeout) begin
+          @(posedge clk);
+          waited++;
+          if (awvalid && awready) begin
+            aw_done = 1;
+            awvalid <= 1'b0;
+          end
+          if (wvalid && wready) begin
+            w_done = 1;
+            wvalid <= 1'b0;
+          end
+        end
+        if (!read_first) first_taken = 1;
+        waited = 0;
+        if (read_first) bready <= 1'b1;
+        do begin
+          @(posedge clk);
+          waited++;
+        end while (!(bvalid && (bready || !read_first)) && waited <= Timeout);
+        if (!read_first) begin
+          wait (second_done);
+          repeat (hold) @(posedge clk);
+          bready <= 1'b1;
+          @(posedge clk);
+        end
+        if (bvalid) bresp_seen = bresp;
+        bready <= 1'b0;
+        if (read_first) second_done = 1;
+      end
+      begin
+        int unsigned waited;
+
+        if (!read_first) wait (first_taken);
+        arvalid <= 1'b1;
+        araddr  <= addr;
+        waited = 0;
+        do begin
+          @(posedge clk);
+          waited++;
+        end while (!arready && waited <= Timeout);
+        arvalid <= 1'b0;
+        if (read_first) first_taken = 1;
+        if (!read_first) rready <= 1'b1;
+        waited = 0;
+        do begin
+          @(posedge clk);
+          waited++;
+        end while (!(rvalid && (rready || read_first)) && waited <= Timeout);
+        if (read_first) begin
+          wait (second_done);
+          repeat (hold) @(posedge clk);
+          rready <= 1'b1;
+          @(posedge clk);
+        end
+        if (rvalid) begin
+          data = rdata;
+          rresp_seen = rresp;
+        end
+        rready <= 1'b0;
+        if (!read_first) second_done = 1;
+      end
+    join
+
+    checks += 3;
+    if (bresp_seen !== RespOkay) fail($sformatf("write of R5 of thread %0d answered %b", t, bresp_seen));
+    if (rresp_seen !== RespOkay) fail($sformatf("read of R5 of thread %0d answered %b", t, rresp_seen));
+    if (data !== (read_first ? older : value)) begin
+      fail($sformatf("read of R5 of thread %0d gave %08h, expected %08h", t, data,
+                     read_first ? older : value));
+    end
+    expect_read(addr, value, RespOkay);
+  endtask
+
+  task automatic held_responses();
+    dbg_expect = 1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      state[t] = TS_HALTED;
+      for (int hold = 0; hold < 4; hold++) begin
+        held_response(t, hold[0], 32'(hold));
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+      end
+    end
+    dbg_expect = 0;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -605,13 +745,16 @@ module tb_ctl
     sched_writes();
     pc_writes();
     start_race();
+    held_responses();
 
     repeat (5) @(posedge clk);
     if (route_hits == 0) fail("no routed request was seen");
     if (dbg_reads == 0 || dbg_writes == 0) fail("no debug micro-op was seen");
     if (race_hits == 0) fail("no window read was taken in the cycle after a start or step");
+    if (read_beside_b == 0 || write_beside_r == 0) fail("no debug access beside a held response");
     $display("checks %0d, routed %0d, debug reads %0d, writes %0d, reads behind a start %0d",
              checks, route_hits, dbg_reads, dbg_writes, race_hits);
+    $display("debug beside a held response %0d/%0d", read_beside_b, write_beside_r);
     if (errors == 0) $display("TB PASS");
     else $display("TB FAIL %0d errors", errors);
     $finish;
