@@ -127,6 +127,7 @@ module eel_ctl
   logic [NumIrq-1:0]           irq_raw_q;
   irq_cfg_t [NumIrq-1:0]       irq_cfg_q;
   logic [MaxThreads-1:0]       halt_pending_q;
+  logic [MaxThreads-1:0]       halt_pending;
   logic [MaxThreads-1:0]       halted;
   run_ctl_t                    run_ctl_d;
   run_ctl_t                    run_ctl_q;
@@ -347,17 +348,26 @@ module eel_ctl
   assign pc_wr_data_o = pc_wr_data_q;
 
   // halt pending
+  // A halt that reaches a HALTED thread is dropped, as in eel_sched. The
+  // scheduler ends a halt in the cycle that state_i turns HALTED, and this
+  // register follows one cycle later, so every reader takes the masked value.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       halt_pending_q <= '0;
     end else begin
       for (int t = 0; t < MaxThreads; t++) begin
-        if (run_ctl_q.halt[t]) begin
-          halt_pending_q[t] <= 1'b1;
-        end else if (state_i[t] == TS_HALTED) begin
+        if (state_i[t] == TS_HALTED) begin
           halt_pending_q[t] <= 1'b0;
+        end else if (run_ctl_q.halt[t]) begin
+          halt_pending_q[t] <= 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      halt_pending[t] = halt_pending_q[t] && state_i[t] != TS_HALTED;
     end
   end
 
@@ -609,7 +619,7 @@ module eel_ctl
         if (rd_offset == ThrCtrl) begin
           rd_data = '0;
         end else if (rd_offset == ThrState) begin
-          rd_data = {27'b0, halt_pending_q[rd_tid], 2'b00, state_i[rd_tid]};
+          rd_data = {27'b0, halt_pending[rd_tid], 2'b00, state_i[rd_tid]};
         end else if (rd_offset == ThrPc) begin
           if (halted[rd_tid]) begin
             rd_data = pc_i[rd_tid];
@@ -678,6 +688,15 @@ module eel_ctl
   `EEL_ASSERT(CtlDebugRspExpected, dbg_rsp_i.valid |-> dbg_q.valid)
   `EEL_ASSERT_KNOWN(CtlBvalidKnown, s_axi_bvalid_o)
   `EEL_ASSERT_KNOWN(CtlRvalidKnown, s_axi_rvalid_o)
+
+  `EEL_ASSERT(CtlStateHaltedNoPending,
+              rd_fire && rd_region == DEC_THREAD && rd_offset == ThrState
+              |-> rd_data[1:0] != TS_HALTED || !rd_data[4])
+
+  for (genvar t = 0; t < MaxThreads; t++) begin : g_halt
+    `EEL_ASSERT(CtlHaltOfHalted,
+                run_ctl_q.halt[t] && state_i[t] == TS_HALTED |=> !halt_pending_q[t])
+  end
 
   for (genvar t = NUM_THREADS; t < MaxThreads; t++) begin : g_absent
     `EEL_ASSERT(CtlIrqThread, !irq_req_q[t].valid)

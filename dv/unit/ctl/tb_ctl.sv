@@ -519,6 +519,16 @@ module tb_ctl
   int unsigned run_cycle = 0;
   int unsigned race_hits = 0;
 
+  // With follow_halt the thread state and halt behave as in eel_sched.
+  // halt_model stands for the halt of the scheduler, which ends in the cycle
+  // that the state turns HALTED.
+  bit                    follow_halt = 0;
+  logic [MaxThreads-1:0] halt_model = '0;
+  int unsigned           halt_wait[MaxThreads];
+  int unsigned           halted_cycle[MaxThreads];
+  int unsigned           pending_reads = 0;
+  int unsigned           halted_reads = 0;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (awvalid && awready && awaddr[8:0] == 9'h000 && (wdata[0] || wdata[3])) begin
@@ -530,6 +540,24 @@ module tb_ctl
     if (follow_run) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (run_ctl.start[t] || run_ctl.step[t]) state[t] <= TS_RUNNING;
+      end
+    end
+    if (follow_halt) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (state[t] == TS_HALTED) begin
+          if (run_ctl.start[t]) state[t] <= TS_RUNNING;
+        end else if (halt_model[t]) begin
+          if (halt_wait[t] == 0) begin
+            state[t]        <= TS_HALTED;
+            halt_model[t]   <= 1'b0;
+            halted_cycle[t] <= cycle + 1;
+          end else begin
+            halt_wait[t] <= halt_wait[t] - 1;
+          end
+        end else if (run_ctl.halt[t]) begin
+          halt_model[t] <= 1'b1;
+          halt_wait[t]  <= $urandom_range(0, 5);
+        end
       end
     end
   end
@@ -706,8 +734,12 @@ module tb_ctl
     join
 
     checks += 3;
-    if (bresp_seen !== RespOkay) fail($sformatf("write of R5 of thread %0d answered %b", t, bresp_seen));
-    if (rresp_seen !== RespOkay) fail($sformatf("read of R5 of thread %0d answered %b", t, rresp_seen));
+    if (bresp_seen !== RespOkay) begin
+      fail($sformatf("write of R5 of thread %0d answered %b", t, bresp_seen));
+    end
+    if (rresp_seen !== RespOkay) begin
+      fail($sformatf("read of R5 of thread %0d answered %b", t, rresp_seen));
+    end
     if (data !== (read_first ? older : value)) begin
       fail($sformatf("read of R5 of thread %0d gave %08h, expected %08h", t, data,
                      read_first ? older : value));
@@ -725,6 +757,77 @@ module tb_ctl
       end
     end
     dbg_expect = 0;
+  endtask
+
+  // STATE of thread t read back to back, each read against the model
+  task automatic state_stream(input int t, input int unsigned cycles);
+    logic [31:0] want;
+    bit          open;
+
+    open = 0;
+    want = '0;
+    araddr  <= 12'h400 + 12'(t * 12'h200) + 12'h004;
+    arvalid <= 1'b1;
+    rready  <= 1'b1;
+    for (int unsigned n = 0; n < cycles || arvalid || open; n++) begin
+      @(posedge clk);
+      if (rvalid && rready) begin
+        open = 0;
+        checks++;
+        if (rresp !== RespOkay || rdata !== want) begin
+          fail($sformatf("STATE of thread %0d read %08h, expected %08h", t, rdata, want));
+        end
+      end
+      if (arvalid && arready) begin
+        open = 1;
+        want = {27'b0, halt_model[t], 2'b00, state[t]};
+        if (halt_model[t]) pending_reads++;
+        if (state[t] == TS_HALTED && cycle == halted_cycle[t]) halted_reads++;
+        if (n + 1 >= cycles) arvalid <= 1'b0;
+      end
+      if (n > cycles + Timeout) begin
+        fail($sformatf("STATE reads of thread %0d not answered", t));
+        break;
+      end
+    end
+    arvalid <= 1'b0;
+    rready  <= 1'b0;
+  endtask
+
+  task automatic write_ctrl(input int t, input logic [31:0] bits, input int unsigned cycles);
+    fork
+      expect_write(12'h400 + 12'(t * 12'h200), bits, RespOkay);
+      state_stream(t, cycles);
+    join
+  endtask
+
+  task automatic halt_state();
+    follow_halt = 1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      state[t] = TS_HALTED;
+      halted_cycle[t] = 0;
+    end
+    @(posedge clk);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int round = 0; round < 8; round++) begin
+        write_ctrl(t, 32'h1, 12);
+        checks++;
+        if (state[t] != TS_RUNNING) fail($sformatf("thread %0d did not start", t));
+        write_ctrl(t, 32'h2, 24);
+        checks++;
+        if (state[t] != TS_HALTED) fail($sformatf("thread %0d did not halt", t));
+
+        // a halt of a halted thread, and a halt beside a start, are dropped
+        write_ctrl(t, 32'h2, 12);
+        write_ctrl(t, 32'h3, 12);
+        checks++;
+        if (state[t] != TS_RUNNING) fail($sformatf("thread %0d did not start", t));
+        write_ctrl(t, 32'h2, 24);
+        checks++;
+        if (state[t] != TS_HALTED) fail($sformatf("thread %0d did not halt", t));
+      end
+    end
+    follow_halt = 0;
   endtask
 
   initial begin
@@ -746,15 +849,19 @@ module tb_ctl
     pc_writes();
     start_race();
     held_responses();
+    halt_state();
 
     repeat (5) @(posedge clk);
     if (route_hits == 0) fail("no routed request was seen");
     if (dbg_reads == 0 || dbg_writes == 0) fail("no debug micro-op was seen");
     if (race_hits == 0) fail("no window read was taken in the cycle after a start or step");
     if (read_beside_b == 0 || write_beside_r == 0) fail("no debug access beside a held response");
+    if (pending_reads == 0) fail("no STATE read with a halt pending");
+    if (halted_reads == 0) fail("no STATE read in the first cycle of HALTED");
     $display("checks %0d, routed %0d, debug reads %0d, writes %0d, reads behind a start %0d",
              checks, route_hits, dbg_reads, dbg_writes, race_hits);
-    $display("debug beside a held response %0d/%0d", read_beside_b, write_beside_r);
+    $display("debug beside a held response %0d/%0d, STATE reads pending %0d, first HALTED %0d",
+             read_beside_b, write_beside_r, pending_reads, halted_reads);
     if (errors == 0) $display("TB PASS");
     else $display("TB FAIL %0d errors", errors);
     $finish;
