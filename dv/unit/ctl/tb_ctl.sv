@@ -337,8 +337,12 @@ module tb_ctl
   dbg_req_t    dbg_seen;
   bit          dbg_expect = 0;
 
+  // registers that a debug write has set, keyed by {tid, cr, num}
+  logic [31:0] dbg_regs[bit [7:0]];
+
   function automatic logic [31:0] window_value(input tid_t tid, input logic cr,
                                                input logic [4:0] num);
+    if (dbg_regs.exists({tid, cr, num})) return dbg_regs[{tid, cr, num}];
     return {8'hD0 | 8'(tid), 7'd0, cr, 11'd0, num};
   endfunction
 
@@ -352,13 +356,18 @@ module tb_ctl
           fail($sformatf("debug micro-op for thread %0d, which is not halted", dbg_req.tid));
         dbg_seen = dbg_req;
         repeat ($urandom_range(2, 12)) @(posedge clk);
+        // the other channel may still hold the response of an earlier transfer
         checks++;
-        if (bvalid || rvalid) fail("response given before the micro-op finished");
+        if (dbg_req.write ? bvalid : rvalid) fail("response given before the micro-op finished");
         dbg_rsp.valid <= 1'b1;
         dbg_rsp.data  <= dbg_req.write ? 32'hBAD0_BAD0 :
                          window_value(dbg_req.tid, dbg_req.cr, dbg_req.num);
-        if (dbg_req.write) dbg_writes++;
-        else dbg_reads++;
+        if (dbg_req.write) begin
+          dbg_regs[{dbg_req.tid, dbg_req.cr, dbg_req.num}] = dbg_req.data;
+          dbg_writes++;
+        end else begin
+          dbg_reads++;
+        end
         @(posedge clk);
         dbg_rsp <= '0;
       end
@@ -510,6 +519,16 @@ module tb_ctl
   int unsigned run_cycle = 0;
   int unsigned race_hits = 0;
 
+  // With follow_halt the thread state and halt behave as in eel_sched.
+  // halt_model stands for the halt of the scheduler, which ends in the cycle
+  // that the state turns HALTED.
+  bit                    follow_halt = 0;
+  logic [MaxThreads-1:0] halt_model = '0;
+  int unsigned           halt_wait[MaxThreads];
+  int unsigned           halted_cycle[MaxThreads];
+  int unsigned           pending_reads = 0;
+  int unsigned           halted_reads = 0;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (awvalid && awready && awaddr[8:0] == 9'h000 && (wdata[0] || wdata[3])) begin
@@ -521,6 +540,24 @@ module tb_ctl
     if (follow_run) begin
       for (int t = 0; t < NUM_THREADS; t++) begin
         if (run_ctl.start[t] || run_ctl.step[t]) state[t] <= TS_RUNNING;
+      end
+    end
+    if (follow_halt) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (state[t] == TS_HALTED) begin
+          if (run_ctl.start[t]) state[t] <= TS_RUNNING;
+        end else if (halt_model[t]) begin
+          if (halt_wait[t] == 0) begin
+            state[t]        <= TS_HALTED;
+            halt_model[t]   <= 1'b0;
+            halted_cycle[t] <= cycle + 1;
+          end else begin
+            halt_wait[t] <= halt_wait[t] - 1;
+          end
+        end else if (run_ctl.halt[t]) begin
+          halt_model[t] <= 1'b1;
+          halt_wait[t]  <= $urandom_range(0, 5);
+        end
       end
     end
   end
@@ -587,6 +624,212 @@ module tb_ctl
     end
   endtask
 
+  // debug accesses behind a response that the master holds
+  int unsigned read_beside_b = 0;
+  int unsigned write_beside_r = 0;
+
+  always @(posedge clk) begin
+    if (dbg_req.valid && !dbg_req.write && bvalid) read_beside_b <= read_beside_b + 1;
+    if (dbg_req.valid && dbg_req.write && rvalid) write_beside_r <= write_beside_r + 1;
+  end
+
+  // A debug write of R5 is answered while BREADY is held low, and a debug read
+  // of R5 is presented from the cycle after the write is accepted. With
+  // read_first the roles are swapped, and the read returns the older value.
+  task automatic held_response(input int t, input bit read_first, input int unsigned hold);
+    logic [AxiAddrW-1:0] addr;
+    logic [31:0]         older;
+    logic [31:0]         value;
+    logic [31:0]         data;
+    logic [ 1:0]         bresp_seen;
+    logic [ 1:0]         rresp_seen;
+    bit                  first_taken;
+    bit                  second_done;
+
+    addr = 12'h400 + 12'(t * 12'h200) + 12'h080 + 12'h4 * 12'd5;
+    older = window_value(tid_t'(t), 1'b0, 5'd5);
+    value = $urandom();
+    first_taken = 0;
+    second_done = 0;
+    bresp_seen = 2'bxx;
+    rresp_seen = 2'bxx;
+    data = 'x;
+
+    fork
+      begin
+        int unsigned waited;
+        bit          aw_done;
+        bit          w_done;
+
+        if (read_first) wait (first_taken);
+        awvalid <= 1'b1;
+        awaddr  <= addr;
+        wvalid  <= 1'b1;
+        wdata   <= value;
+        wstrb   <= 4'hF;
+        aw_done = 0;
+        w_done = 0;
+        waited = 0;
+        while (!(aw_done && w_done) && waited <= Timeout) begin
+          @(posedge clk);
+          waited++;
+          if (awvalid && awready) begin
+            aw_done = 1;
+            awvalid <= 1'b0;
+          end
+          if (wvalid && wready) begin
+            w_done = 1;
+            wvalid <= 1'b0;
+          end
+        end
+        if (!read_first) first_taken = 1;
+        waited = 0;
+        if (read_first) bready <= 1'b1;
+        do begin
+          @(posedge clk);
+          waited++;
+        end while (!(bvalid && (bready || !read_first)) && waited <= Timeout);
+        if (!read_first) begin
+          wait (second_done);
+          repeat (hold) @(posedge clk);
+          bready <= 1'b1;
+          @(posedge clk);
+        end
+        if (bvalid) bresp_seen = bresp;
+        bready <= 1'b0;
+        if (read_first) second_done = 1;
+      end
+      begin
+        int unsigned waited;
+
+        if (!read_first) wait (first_taken);
+        arvalid <= 1'b1;
+        araddr  <= addr;
+        waited = 0;
+        do begin
+          @(posedge clk);
+          waited++;
+        end while (!arready && waited <= Timeout);
+        arvalid <= 1'b0;
+        if (read_first) first_taken = 1;
+        if (!read_first) rready <= 1'b1;
+        waited = 0;
+        do begin
+          @(posedge clk);
+          waited++;
+        end while (!(rvalid && (rready || read_first)) && waited <= Timeout);
+        if (read_first) begin
+          wait (second_done);
+          repeat (hold) @(posedge clk);
+          rready <= 1'b1;
+          @(posedge clk);
+        end
+        if (rvalid) begin
+          data = rdata;
+          rresp_seen = rresp;
+        end
+        rready <= 1'b0;
+        if (!read_first) second_done = 1;
+      end
+    join
+
+    checks += 3;
+    if (bresp_seen !== RespOkay) begin
+      fail($sformatf("write of R5 of thread %0d answered %b", t, bresp_seen));
+    end
+    if (rresp_seen !== RespOkay) begin
+      fail($sformatf("read of R5 of thread %0d answered %b", t, rresp_seen));
+    end
+    if (data !== (read_first ? older : value)) begin
+      fail($sformatf("read of R5 of thread %0d gave %08h, expected %08h", t, data,
+                     read_first ? older : value));
+    end
+    expect_read(addr, value, RespOkay);
+  endtask
+
+  task automatic held_responses();
+    dbg_expect = 1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      state[t] = TS_HALTED;
+      for (int hold = 0; hold < 4; hold++) begin
+        held_response(t, hold[0], 32'(hold));
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+      end
+    end
+    dbg_expect = 0;
+  endtask
+
+  // STATE of thread t read back to back, each read against the model
+  task automatic state_stream(input int t, input int unsigned cycles);
+    logic [31:0] want;
+    bit          open;
+
+    open = 0;
+    want = '0;
+    araddr  <= 12'h400 + 12'(t * 12'h200) + 12'h004;
+    arvalid <= 1'b1;
+    rready  <= 1'b1;
+    for (int unsigned n = 0; n < cycles || arvalid || open; n++) begin
+      @(posedge clk);
+      if (rvalid && rready) begin
+        open = 0;
+        checks++;
+        if (rresp !== RespOkay || rdata !== want) begin
+          fail($sformatf("STATE of thread %0d read %08h, expected %08h", t, rdata, want));
+        end
+      end
+      if (arvalid && arready) begin
+        open = 1;
+        want = {27'b0, halt_model[t], 2'b00, state[t]};
+        if (halt_model[t]) pending_reads++;
+        if (state[t] == TS_HALTED && cycle == halted_cycle[t]) halted_reads++;
+        if (n + 1 >= cycles) arvalid <= 1'b0;
+      end
+      if (n > cycles + Timeout) begin
+        fail($sformatf("STATE reads of thread %0d not answered", t));
+        break;
+      end
+    end
+    arvalid <= 1'b0;
+    rready  <= 1'b0;
+  endtask
+
+  task automatic write_ctrl(input int t, input logic [31:0] bits, input int unsigned cycles);
+    fork
+      expect_write(12'h400 + 12'(t * 12'h200), bits, RespOkay);
+      state_stream(t, cycles);
+    join
+  endtask
+
+  task automatic halt_state();
+    follow_halt = 1;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      state[t] = TS_HALTED;
+      halted_cycle[t] = 0;
+    end
+    @(posedge clk);
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int round = 0; round < 8; round++) begin
+        write_ctrl(t, 32'h1, 12);
+        checks++;
+        if (state[t] != TS_RUNNING) fail($sformatf("thread %0d did not start", t));
+        write_ctrl(t, 32'h2, 24);
+        checks++;
+        if (state[t] != TS_HALTED) fail($sformatf("thread %0d did not halt", t));
+
+        // a halt of a halted thread, and a halt beside a start, are dropped
+        write_ctrl(t, 32'h2, 12);
+        write_ctrl(t, 32'h3, 12);
+        checks++;
+        if (state[t] != TS_RUNNING) fail($sformatf("thread %0d did not start", t));
+        write_ctrl(t, 32'h2, 24);
+        checks++;
+        if (state[t] != TS_HALTED) fail($sformatf("thread %0d did not halt", t));
+      end
+    end
+    follow_halt = 0;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -605,13 +848,20 @@ module tb_ctl
     sched_writes();
     pc_writes();
     start_race();
+    held_responses();
+    halt_state();
 
     repeat (5) @(posedge clk);
     if (route_hits == 0) fail("no routed request was seen");
     if (dbg_reads == 0 || dbg_writes == 0) fail("no debug micro-op was seen");
     if (race_hits == 0) fail("no window read was taken in the cycle after a start or step");
+    if (read_beside_b == 0 || write_beside_r == 0) fail("no debug access beside a held response");
+    if (pending_reads == 0) fail("no STATE read with a halt pending");
+    if (halted_reads == 0) fail("no STATE read in the first cycle of HALTED");
     $display("checks %0d, routed %0d, debug reads %0d, writes %0d, reads behind a start %0d",
              checks, route_hits, dbg_reads, dbg_writes, race_hits);
+    $display("debug beside a held response %0d/%0d, STATE reads pending %0d, first HALTED %0d",
+             read_beside_b, write_beside_r, pending_reads, halted_reads);
     if (errors == 0) $display("TB PASS");
     else $display("TB FAIL %0d errors", errors);
     $finish;
