@@ -426,6 +426,112 @@ module tb_axi_master
     background_busy = 0;
   endtask
 
+  // Split transfers let the caller overlap the two directions. A send task presents one
+  // transfer at once and returns in the cycle after it is accepted, and the take task of the
+  // same direction collects the response, leaving it untaken for a number of cycles first.
+  logic [AxiAddrW-1:0] split_write_addr;
+  logic [AxiAddrW-1:0] split_read_addr;
+  bit read_beside_b = 0;
+  bit write_beside_r = 0;
+
+  task automatic write_send(logic [AxiAddrW-1:0] addr, logic [31:0] data,
+                            logic [3:0] strb = 4'hf);
+    bit aw_done = 0;
+    bit w_done = 0;
+    int unsigned waited = 0;
+
+    while (second_write_busy) @(posedge clk_i);
+    split_write_addr = addr;
+    write_beside_r = 0;
+    awvalid_o <= 1'b1;
+    awaddr_o  <= addr;
+    wvalid_o  <= 1'b1;
+    wdata_o   <= data;
+    wstrb_o   <= strb;
+    while (!(aw_done && w_done) && rst_ni && waited <= Timeout) begin
+      @(posedge clk_i);
+      waited++;
+      if (awvalid_o && awready_i) aw_done = 1;
+      if (wvalid_o && wready_i) w_done = 1;
+      if (aw_done) awvalid_o <= 1'b0;
+      if (w_done) wvalid_o <= 1'b0;
+      if (aw_done && w_done) write_beside_r = rvalid_i;
+    end
+    if (!rst_ni) begin
+      abort();
+    end else if (!(aw_done && w_done)) begin
+      tb_error($sformatf("axi: write of %03h not accepted", addr));
+      awvalid_o <= 1'b0;
+      wvalid_o  <= 1'b0;
+    end
+  endtask
+
+  task automatic write_take(logic [1:0] expect_resp, int unsigned hold = 0);
+    int unsigned held = 0;
+    int unsigned waited = 0;
+
+    while (held < hold && rst_ni && waited <= Timeout) begin
+      @(posedge clk_i);
+      waited++;
+      if (bvalid_i) held++;
+    end
+    if (rst_ni) take_write_response();
+    if (!rst_ni) begin
+      abort();
+      return;
+    end
+    last_resp = bresp_i;
+    if (!bvalid_i) begin
+      tb_error($sformatf("axi: no write response for %03h", split_write_addr));
+    end else if (bresp_i !== expect_resp) begin
+      tb_error($sformatf("axi: write to %03h answered %s, expected %s", split_write_addr,
+                         resp_name(bresp_i), resp_name(expect_resp)));
+    end
+  endtask
+
+  task automatic read_send(logic [AxiAddrW-1:0] addr);
+    int unsigned waited = 0;
+
+    while (background_busy) @(posedge clk_i);
+    split_read_addr = addr;
+    read_beside_b = 0;
+    arvalid_o <= 1'b1;
+    araddr_o  <= addr;
+    do begin
+      @(posedge clk_i);
+      waited++;
+    end while (!arready_i && rst_ni && waited <= Timeout);
+    arvalid_o <= 1'b0;
+    read_beside_b = bvalid_i;
+    if (!rst_ni) abort();
+    else if (!arready_i) tb_error($sformatf("axi: read of %03h not accepted", addr));
+  endtask
+
+  task automatic read_take(output logic [31:0] data, input logic [1:0] expect_resp,
+                           input int unsigned hold = 0);
+    int unsigned held = 0;
+    int unsigned waited = 0;
+
+    while (held < hold && rst_ni && waited <= Timeout) begin
+      @(posedge clk_i);
+      waited++;
+      if (rvalid_i) held++;
+    end
+    if (rst_ni) take_read_data();
+    data = rdata_i;
+    if (!rst_ni) begin
+      abort();
+      return;
+    end
+    last_resp = rresp_i;
+    if (!rvalid_i) begin
+      tb_error($sformatf("axi: no read response for %03h", split_read_addr));
+    end else if (rresp_i !== expect_resp) begin
+      tb_error($sformatf("axi: read of %03h answered %s, expected %s", split_read_addr,
+                         resp_name(rresp_i), resp_name(expect_resp)));
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("axi_overlap=%d", overlap_pct));
     void'($value$plusargs("axi_second=%d", second_pct));
