@@ -654,3 +654,205 @@ task automatic halt_access();
     end
   end
 endtask
+
+// window accesses whose response is held while an access of the other direction is accepted
+
+localparam int unsigned HeldGpr = 5;
+localparam int unsigned HeldLongest = 6;
+localparam logic [31:0] HeldPattern = 32'ha5e1_0000;
+
+int unsigned held_read_beside;
+int unsigned held_write_beside;
+
+// The write's response is held for `hold` cycles, and the read of the same register is presented
+// from the cycle after the write is accepted, so it must return the written value.
+task automatic held_write_then_read(tid_t tid, logic [31:0] data, int unsigned hold);
+  logic [AxiAddrW-1:0] addr = thread_reg(tid, ThreadGpr + AxiAddrW'(4 * HeldGpr));
+  logic [31:0] value;
+  u_axi.write_send(addr, data);
+  fork
+    u_axi.write_take(RespOkay, hold);
+    begin
+      u_axi.read_send(addr);
+      u_axi.read_take(value, RespOkay);
+    end
+  join
+  if (value !== data) begin
+    tb_error($sformatf("T%0d r%0d reads %08h beside the held write of %08h, hold %0d", tid,
+                       HeldGpr, value, data, hold));
+  end
+  if (u_axi.read_beside_b) held_read_beside++;
+endtask
+
+// the mirror: the read's data is held, and a write of the same register is accepted behind it
+task automatic held_read_then_write(tid_t tid, logic [31:0] previous, logic [31:0] data,
+                                    int unsigned hold);
+  logic [AxiAddrW-1:0] addr = thread_reg(tid, ThreadGpr + AxiAddrW'(4 * HeldGpr));
+  logic [31:0] value;
+  logic [31:0] readback;
+  u_axi.read_send(addr);
+  fork
+    u_axi.read_take(value, RespOkay, hold);
+    begin
+      u_axi.write_send(addr, data);
+      u_axi.write_take(RespOkay);
+    end
+  join
+  if (u_axi.write_beside_r) held_write_beside++;
+  u_axi.read(addr, readback, RespOkay);
+  if (value !== previous || readback !== data) begin
+    tb_error($sformatf("T%0d r%0d reads %08h held and %08h next, expected %08h and %08h, hold %0d",
+                       tid, HeldGpr, value, readback, previous, data, hold));
+  end
+endtask
+
+task automatic held_round(tid_t tid, int unsigned round);
+  logic [AxiAddrW-1:0] addr = thread_reg(tid, ThreadGpr + AxiAddrW'(4 * HeldGpr));
+  logic [31:0] value;
+  logic [31:0] original;
+  logic [31:0] data;
+  int unsigned records;
+
+  u_axi.write(thread_reg(tid, ThreadCtrl), CtrlHalt, RespOkay);
+  wait_state(tid, TS_HALTED, value);
+  if (error_count > 0 || reset_hit) return;
+  records = u_trace.records[tid];
+  u_axi.read(addr, original, RespOkay);
+
+  for (int unsigned hold = 0; hold <= HeldLongest && error_count == 0 && !reset_hit; hold++) begin
+    data = HeldPattern | 32'(round << 8) | 32'(hold);
+    held_write_then_read(tid, data, hold);
+    held_read_then_write(tid, data, ~data, hold);
+  end
+
+  // the loop counts in the register, so the log comparison shows a bad restore
+  u_axi.write(addr, original, RespOkay);
+  u_axi.read(addr, value, RespOkay);
+  if (value !== original) tb_error($sformatf("T%0d r%0d reads %08h after its restore to %08h", tid,
+                                             HeldGpr, value, original));
+  check_pc(tid);
+  if (u_trace.records[tid] != records) tb_error($sformatf("T%0d commits while HALTED", tid));
+  u_axi.write(thread_reg(tid, ThreadCtrl), CtrlStart, RespOkay);
+endtask
+
+task automatic resp_held();
+  held_read_beside  = 0;
+  held_write_beside = 0;
+  for (int unsigned round = 0; round < 3; round++) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!start_thread[t] || !halt_mask[t] || error_count > 0 || reset_hit) continue;
+      repeat (pick(10, 80)) @(posedge clk);
+      if (u_trace.records[t] + HaltMargin > iss_records[t]) begin
+        tb_error($sformatf("T%0d is too close to its wait for round %0d", t, round));
+        continue;
+      end
+      held_round(tid_t'(t), round);
+    end
+  end
+  if (error_count > 0 || reset_hit) return;
+  $display("TB INFO resp_held read_beside_write=%0d write_beside_read=%0d", held_read_beside,
+           held_write_beside);
+  if (held_read_beside == 0 || held_write_beside == 0) begin
+    tb_error("resp_held: no access was accepted while a response of the other direction was held");
+  end
+endtask
+
+// STATE read in every odd cycle behind a halt that lands just after a lock-read
+
+localparam int unsigned StateGaps = 8;
+localparam int unsigned StateAfterHalt = 6;
+
+int unsigned state_reads[MaxThreads];
+int unsigned state_pending[MaxThreads];
+
+task automatic wait_lock_read(tid_t tid);
+  longint limit = cycle + longint'(SettleCycles);
+  bit seen = 0;
+  while (!seen && cycle < limit && error_count == 0 && !reset_hit) begin
+    @(posedge clk);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (dmem_req[p].valid && dmem_req[p].lock && dmem_req[p].tid == tid) seen = 1;
+    end
+  end
+  if (!seen && !reset_hit) tb_error($sformatf("T%0d sends no lock-read", tid));
+endtask
+
+// Each read is presented in the cycle after the previous one completes, and the first in the
+// cycle after the write is accepted, so they are accepted in consecutive odd cycles. The
+// offsets in the rows count from the acceptance of the write.
+task automatic poll_after_halt(tid_t tid, string what, bit running, output string row);
+  logic [31:0] value;
+  longint written;
+  longint offset;
+  int unsigned halted_reads = 0;
+
+  row = "";
+  u_axi.write_send(thread_reg(tid, ThreadCtrl), CtrlHalt);
+  written = cycle;
+  fork
+    u_axi.write_take(RespOkay);
+    while (halted_reads < StateAfterHalt && cycle < written + longint'(SettleCycles) &&
+           error_count == 0 && !reset_hit) begin
+      u_axi.read_send(thread_reg(tid, ThreadState));
+      offset = cycle - written;
+      u_axi.read_take(value, RespOkay);
+      if (error_count > 0 || reset_hit) break;
+      row = {row, $sformatf(" +%0d:%02h", offset, value[7:0])};
+      state_reads[tid]++;
+      if (value[1:0] != TS_HALTED && value[StateHaltPending]) state_pending[tid]++;
+      if (value[1:0] == TS_HALTED && value[StateHaltPending]) begin
+        tb_error($sformatf("%s: T%0d STATE reads %08h, HALTED with a halt pending, +%0d", what,
+                           tid, value, offset));
+      end else if (value[1:0] != TS_HALTED && (halted_reads > 0 || !running)) begin
+        tb_error($sformatf("%s: T%0d STATE reads %08h after HALTED, +%0d", what, tid, value,
+                           offset));
+      end
+      if (value[1:0] == TS_HALTED) halted_reads++;
+    end
+  join
+  if (halted_reads == 0 && error_count == 0 && !reset_hit) begin
+    tb_error($sformatf("%s: T%0d STATE never reads HALTED", what, tid));
+  end
+endtask
+
+task automatic state_halt_thread(tid_t tid, int unsigned gap);
+  string row;
+  int unsigned records;
+
+  wait_lock_read(tid);
+  repeat (gap) @(posedge clk);
+  poll_after_halt(tid, "halt", 1, row);
+  if (error_count > 0 || reset_hit) return;
+  $display("TB INFO state_halt T%0d gap=%0d reads%s", tid, gap, row);
+  records = u_trace.records[tid];
+  check_pc(tid);
+
+  // a halt of a thread that is already HALTED leaves no halt pending
+  poll_after_halt(tid, "halt again", 0, row);
+  if (error_count > 0 || reset_hit) return;
+  $display("TB INFO state_halt T%0d again reads%s", tid, row);
+  if (u_trace.records[tid] != records) tb_error($sformatf("T%0d commits while HALTED", tid));
+  u_axi.write(thread_reg(tid, ThreadCtrl), CtrlStart, RespOkay);
+endtask
+
+task automatic state_halt();
+  for (int unsigned gap = 0; gap < StateGaps; gap++) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!start_thread[t] || !halt_mask[t] || error_count > 0 || reset_hit) continue;
+      if (u_trace.records[t] + HaltMargin > iss_records[t]) begin
+        tb_error($sformatf("T%0d is too close to its wait for gap %0d", t, gap));
+        continue;
+      end
+      state_halt_thread(tid_t'(t), gap);
+    end
+  end
+  if (error_count > 0 || reset_hit) return;
+  for (int t = 0; t < NUM_THREADS; t++) begin
+    if (!start_thread[t] || !halt_mask[t]) continue;
+    $display("TB INFO state_halt T%0d reads=%0d pending=%0d", t, state_reads[t],
+             state_pending[t]);
+    if (state_pending[t] == 0) begin
+      tb_error($sformatf("state_halt: no read of T%0d showed its halt pending", t));
+    end
+  end
+endtask

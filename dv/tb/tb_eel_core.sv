@@ -482,6 +482,8 @@ module tb_eel_core
       "halt": halt_and_restart();
       "halt_access": halt_access();
       "sched": change_sched();
+      "resp_held": resp_held();
+      "state_halt": state_halt();
       "route": begin
         check_route();
         for (int round = 1; round < RouteRounds && error_count == 0; round++) begin
@@ -791,7 +793,8 @@ module tb_eel_core
     if ($value$plusargs("iss_records=%s", text)) begin
       void'($sscanf(text, "%d,%d,%d,%d", iss_records[0], iss_records[1], iss_records[2],
                     iss_records[3]));
-    end else if (control_test == "halt" || control_test == "halt_access") begin
+    end else if (control_test == "halt" || control_test == "halt_access" ||
+                 control_test == "resp_held" || control_test == "state_halt") begin
       tb_error($sformatf("+ctl=%s needs +iss_records=", control_test));
     end
     void'($urandom(seed));
