@@ -53,7 +53,7 @@ thread's interrupt-vector packet or a micro-op into its R register.
 | Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*`, `c_fault_entry_clear`, `c_replay_other_thread` |
 | Conditions and one-level `.new` predicates, branches, compare-and-jump, two loop levels, precise exceptions, trap and rte, wait, commit trace (with `TRACE` set) | `eel_flow` | `pred_new`, `c_new_disabled_producer`, `c_pred_new_disabled`, `flow`, `c_loop_end_branch`, `trap`, `misalign`, `data_error`, `c_error_beats_retry` |
 | Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel`, `i_irq_wake_pulse`, `i_irq_dropped_line_park`, `i_irq_wait_line_drop`, `i_irq_wait_rise_held`, `i_irq_wait_rise_drop` and `i_irq_wait_rise_short` included, `i_irq_wait_memop` a known issue), `i_grant_vector_evb`, `i_grant_vector_axi`, `i_grant_vector_writepass`, `i_grant_vector_loop`, `i_grant_entry_memop`, `i_grant_vector_memop`, `i_irq_register_jump`, `i_irq_branch_parks`, `i_irq_park_sweep`, `i_irq_branch_doomed`, `i_irq_redirect_sweep`, `i_irq_redirect_spacing`, `a_irq_route`, `a_irq_route_busy` |
-| AXI4-Lite control port: thread start, halt, resume, step, debug window, performance counters, one read and one write at a time | `eel_ctl` | `a_step`, `a_resume`, `a_debug_regs`, `a_debug_sched`, `a_grant_debug_memop`, `a_perf_clear`, `d_dbg_redir_halt`, `d_dbg_redir_step`, `d_dbg_redir_resv_irq`, `d_dbg_halt_access`, `d_dbg_halt_access_owed`, `d_dbg_halt_access_resv`, the window accesses right behind a start or step in the `eel_ctl` unit testbench, halt and mode-change runs, second-transfer runs of the `a_` cases, error responses and every performance counter in every run |
+| AXI4-Lite control port: thread start, halt, resume, step, debug window, performance counters, one read and one write at a time | `eel_ctl` | `a_step`, `a_resume`, `a_debug_regs`, `a_debug_sched`, `a_grant_debug_memop`, `a_perf_clear`, `d_dbg_redir_halt`, `d_dbg_redir_step`, `d_dbg_redir_resv_irq`, `d_dbg_halt_access`, `d_dbg_halt_access_owed`, `d_dbg_halt_access_resv`, `d_dbg_resp_held`, `a_state_halt_pending`, the window accesses right behind a start or step in the `eel_ctl` unit testbench, halt and mode-change runs, second-transfer runs of the `a_` cases, error responses and every performance counter in every run |
 
 Every program of `dv/tests/cases` and every random program runs in
 interleaved and dynamic mode, with and without injected fetch and data
