@@ -491,7 +491,8 @@ Thread t has a block at 0x400 + 0x200 t.
      - STATE
      - RO
      - Bits 1:0 state (0 HALTED, 1 RUNNING, 2 WAITING, 3 PARKED), bit 4 a halt
-       is pending
+       is pending, from the second cycle after the halt is accepted until the
+       thread is HALTED
    * - 0x008
      - PC
      - RW
