@@ -492,7 +492,8 @@ Thread t has a block at 0x400 + 0x200 t.
      - RO
      - Bits 1:0 state (0 HALTED, 1 RUNNING, 2 WAITING, 3 PARKED), bit 4 a halt
        is pending, from the second cycle after the halt is accepted until the
-       thread is HALTED
+       thread is HALTED. A halt written to a HALTED thread sets no pending
+       halt.
    * - 0x008
      - PC
      - RW
@@ -523,7 +524,9 @@ takes no interrupt.
 
 R[n] and C[n] are accessed by a debug micro-op that the thread issues in its
 own turn through the normal operand and commit paths. The response is given
-when the micro-op commits, and no other transfer is accepted meanwhile. No
+when the micro-op commits, and no other transfer is accepted meanwhile. Once
+the response is valid, the other channel can accept a transfer while the
+response waits for its ready. No
 redirect of the halted thread removes the micro-op, so once issued it always
 commits. Debug writes do not appear in the commit trace. C[11] returns PC
 without a micro-op. A write of C[11] or C[18] answers SLVERR, and C[19] to
