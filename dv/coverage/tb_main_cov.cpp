@@ -29,5 +29,6 @@ int main(int argc, char** argv) {
   if (log_arg.size() > prefix.size()) data_file = log_arg.substr(prefix.size()) + ".cov.dat";
   context->coveragep()->write(data_file);
 
-  return context->gotError() ? 1 : 0;
+  // below +verilator+error+limit an error report leaves gotError clear
+  return context->gotError() || context->errorCount() > 0 ? 1 : 0;
 }

@@ -9,3 +9,4 @@ tb_irq_gen.sv
 tb_port_checks.sv
 tb_eel_core.sv
 tb_main.cpp
+tb_dpi.cpp

@@ -697,6 +697,8 @@ module tb_eel_core
     logic [1:0]          resp;
   } probe_t;
 
+  import "DPI-C" function int tb_reported_errors();
+
   task automatic check_axi_errors();
     logic [31:0] value;
     probe_t probes[$];
@@ -878,10 +880,16 @@ module tb_eel_core
     end
   end
 
+  // With +verilator+error+limit above 1 an assertion error does not stop the run, and it is
+  // seen here only through the error count of the simulator.
   final begin
+    int reported;
+    reported = tb_reported_errors();
     u_trace.close();
-    if (passed) begin
+    if (passed && reported == 0) begin
       $display("TB PASS cycles=%0d", cycle - run_start);
+    end else if (passed) begin
+      $display("TB FAIL assertions=%0d cycles=%0d", reported, cycle - run_start);
     end else if (error_count > 0) begin
       $display("TB FAIL %s", first_error);
     end else begin

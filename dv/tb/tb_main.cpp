@@ -7,8 +7,8 @@ int main(int argc, char** argv) {
   const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
   context->commandArgs(argc, argv);
 
-  // an assertion error ends the run through $stop, and the final block of the
-  // testbench still prints the TB FAIL line
+  // an assertion error ends the run through $stop unless +verilator+error+limit
+  // is raised, and either way the final block of the testbench prints TB FAIL
   context->fatalOnError(false);
 
   const std::unique_ptr<Vtb_eel_core> top{new Vtb_eel_core{context.get()}};
@@ -20,5 +20,6 @@ int main(int argc, char** argv) {
   }
   top->final();
 
-  return context->gotError() ? 1 : 0;
+  // below +verilator+error+limit an error report leaves gotError clear
+  return context->gotError() || context->errorCount() > 0 ? 1 : 0;
 }
