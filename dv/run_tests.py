@@ -11,6 +11,7 @@ import sys
 import time
 from dataclasses import dataclass
 from pathlib import Path
+from typing import NamedTuple
 
 ROOT = Path(__file__).resolve().parent.parent
 DV = ROOT / "dv"
@@ -71,6 +72,17 @@ class Run:
         if self.reset_at:
             args += [f"+reset_at={self.reset_at}", "+stale_rsp=1"]
         return args + list(self.extra)
+
+
+class Row(NamedTuple):
+    name: str
+    label: str
+    passed: bool
+    detail: str
+    problems: tuple = ()
+
+    def failures(self):
+        return self.problems or (self.detail,)
 
 
 QUICK_RUNS = [Run(0, 1), Run(1, 1)]
@@ -272,15 +284,123 @@ def build_iss():
     return iss_bin
 
 
+# errors that $error reports before the run stops at $stop, so that a run goes on past an
+# assertion and its logs and memory are still compared
+ERROR_LIMIT = 1000
+END_RE = re.compile(r"TB (?:PASS|FAIL assertions=(\d+)) cycles=(\d+)")
+ASSERTION_RE = re.compile(r"assertion (\w+) failed in (?:TOP\.)?(\S+)")
+
+
+# the error reports of a run, one problem per assertion and scope, and the count of report lines
+def error_reports(text):
+    counts = {}
+    lines = 0
+    for row in text.splitlines():
+        if "%Error:" not in row or row.rstrip().endswith("Verilog $stop"):
+            continue
+        lines += 1
+        match = ASSERTION_RE.search(row)
+        if match:
+            name = match.group(1)
+            key = f"assertion {name} failed in {match.group(2).removesuffix('.' + name)}"
+        else:
+            key = f"error report '{row.split('%Error:', 1)[1].strip()}'"
+        counts[key] = counts.get(key, 0) + 1
+    problems = [f"{key} ({count} report{'s' if count > 1 else ''})"
+                for key, count in counts.items()]
+    return problems, lines
+
+
+KNOWN_RE = re.compile(r'(\S+)\s+(\S+)\s+(assert:\w+|"[^"]+")(?:\s+(.*))?$')
+FIELD_RE = re.compile(r"\+?[a-z][a-z0-9_]*(?:=[^\s,|=]+)?")
+
+
+def label_fields(label):
+    return {field.lstrip("+") for field in label.split()}
+
+
+@dataclass(frozen=True)
+class KnownIssue:
+    line: int
+    case: str
+    runs: tuple
+    failure: str
+    reason: str
+
+    # an empty run list stands for every testbench run of the case
+    def selects(self, row):
+        if row.name != self.case:
+            return False
+        fields = label_fields(row.label)
+        if not self.runs:
+            return any(field.startswith("mode=") for field in fields)
+        return any(selector <= fields for selector in self.runs)
+
+    def matches(self, problem):
+        if self.failure.startswith("assert:"):
+            return problem.startswith(f"assertion {self.failure[7:]} failed in ")
+        return self.failure[1:-1] in problem
+
+
+def parse_runs(text):
+    if text == "*":
+        return ()
+    runs = []
+    for selector in text.split("|"):
+        fields = selector.split(",")
+        if not all(FIELD_RE.fullmatch(field) for field in fields):
+            return None
+        runs.append(frozenset(field.lstrip("+") for field in fields))
+    return tuple(runs)
+
+
 def read_known_issues():
-    known = set()
     if not KNOWN_ISSUES.exists():
         raise Setup(f"known issues list not found at {KNOWN_ISSUES}")
-    for row in KNOWN_ISSUES.read_text().splitlines():
-        row = row.split("#", 1)[0].strip()
-        if row:
-            known.add(row.split()[0])
-    return known
+    entries = []
+    bad = []
+    for number, row in enumerate(KNOWN_ISSUES.read_text().splitlines(), 1):
+        if not row.strip() or row.lstrip().startswith("#"):
+            continue
+        if row[0].isspace():
+            if entries:
+                entries[-1][4].append(row.strip())
+            else:
+                bad.append(f"line {number}: a reason continued before the first entry")
+            continue
+        match = KNOWN_RE.match(row)
+        runs = parse_runs(match.group(2)) if match else None
+        if runs is None:
+            bad.append(f"line {number}: not CASE RUNS FAILURE REASON: '{row[:60]}'")
+            continue
+        entries.append([number, match.group(1), runs, match.group(3),
+                        [match.group(4).strip()] if match.group(4) else []])
+    issues = []
+    for number, case, runs, failure, reason in entries:
+        if not reason:
+            bad.append(f"line {number}: the entry of {case} gives no reason")
+        issues.append(KnownIssue(number, case, runs, failure, " ".join(reason)))
+    if bad:
+        raise Setup(f"malformed {KNOWN_ISSUES.name}: " + "; ".join(bad))
+    return issues
+
+
+# A failing row is known when every one of its problems matches an entry that selects it. An
+# entry that selects a row whose problems do not match it is stale.
+def judge(row, issues):
+    listed = [issue for issue in issues if issue.selects(row)]
+    failures = () if row.passed else row.failures()
+    stale = [issue for issue in listed
+             if not any(issue.matches(problem) for problem in failures)]
+    unlisted = [problem for problem in failures
+                if not any(issue.matches(problem) for issue in listed)]
+    if row.passed:
+        status = "PASS"
+    elif listed and not unlisted:
+        status = "KNOWN"
+    else:
+        status = "FAIL"
+    return status, listed, stale, unlisted
 
 
 def split_threads(text):
@@ -1056,14 +1176,14 @@ def run_case(job, runs, tb_bin, iss_bin):
     code, text = run([sys.executable, str(ASSEMBLER), str(case), "-o", str(image)],
                      log=work / "asm.out")
     if code != 0:
-        return [(name, "assemble", False, f"assembler failed: {tail(text, 3).strip()}")], []
+        return [Row(name, "assemble", False, f"assembler failed: {tail(text, 3).strip()}")], []
     for file_name in ("imem.hex", "dmem.txt", "threads.txt", "config.txt"):
         if not (image / file_name).exists():
-            return [(name, "assemble", False, f"assembler wrote no {file_name}")], []
+            return [Row(name, "assemble", False, f"assembler wrote no {file_name}")], []
     config = read_config(image)
     unknown = sorted(set(config) - CONFIG_KEYS)
     if unknown:
-        return [(name, "assemble", False, f"unknown config keys {', '.join(unknown)}")], []
+        return [Row(name, "assemble", False, f"unknown config keys {', '.join(unknown)}")], []
     masked = masked_addresses(config)
     registers = masked_registers(config)
     words = expected_words(config)
@@ -1077,22 +1197,22 @@ def run_case(job, runs, tb_bin, iss_bin):
     code, text = run([str(iss_bin), "--dir", str(image), "--log", str(iss_log)] + iss_threads_arg,
                      log=work / "iss.out")
     if code != 0 or not iss_log.exists():
-        return [(name, "iss", False, f"ISS failed: {tail(text, 3).strip()}")], []
+        return [Row(name, "iss", False, f"ISS failed: {tail(text, 3).strip()}")], []
     iss_log_text = iss_log.read_text()
     iss_threads = mask_stores(split_threads(iss_log_text), masked, registers)
     if not iss_threads:
-        return [(name, "iss", False, "ISS log is empty")], []
+        return [Row(name, "iss", False, "ISS log is empty")], []
     problems = unparsed_lines(iss_log_text, "ISS")
     if problems:
-        return [(name, "iss", False, problems[0])], []
+        return [Row(name, "iss", False, problems[0])], []
     if name.startswith(GENERATED_PREFIXES):
         problems = generated_exceptions(iss_log_text)
         if problems:
-            return [(name, "iss", False, problems[0])], []
+            return [Row(name, "iss", False, problems[0])], []
     if config.get("check"):
         problems = kernel_check(iss_log, image)
-        results.append((name, f"iss check={config['check']}", not problems,
-                        "; ".join(problems) or "kernel outputs match"))
+        results.append(Row(name, f"iss check={config['check']}", not problems,
+                           "; ".join(problems) or "kernel outputs match", tuple(problems)))
 
     # the ISS takes its interrupts and wakes from each testbench log, so these runs are
     # compared with their own replay, and runs with interrupts not with each other
@@ -1114,18 +1234,29 @@ def run_case(job, runs, tb_bin, iss_bin):
         cmd += config_run.plusargs()
         cmd.append("+iss_records=" + ",".join(str(len(iss_threads.get(tid, [])))
                                                 for tid in range(4)))
+        cmd.append(f"+verilator+error+limit+{ERROR_LIMIT}")
         code, text = run(cmd, log=work / f"rtl_{tag}.out")
         verdict = last_line(text) if code is not None else text
-        if not verdict.startswith("TB PASS"):
-            results.append((name, label, False, verdict or f"testbench exited with {code}"))
+        reports, reported = error_reports(text if code is not None else "")
+        ended = END_RE.fullmatch(verdict)
+        if not ended:
+            stop = verdict or f"testbench exited with {code}"
+            problems = reports + [f"{stop} (commit log and memory not compared)"]
+            results.append(Row(name, label, False, "; ".join(problems), tuple(problems)))
             continue
-        if code != 0:
-            results.append((name, label, False, f"testbench exited with {code} after TB PASS"))
-            continue
+        counted = int(ended.group(1) or 0)
+        problems = list(reports)
+        if counted != reported:
+            problems.append(f"the simulator counted {counted} errors, the output reports "
+                            f"{reported}")
+        if code == 0 and (counted or reported):
+            problems.append("testbench exited with 0 after an error report")
+        elif code != 0 and not counted:
+            problems.append(f"testbench exited with {code} after TB PASS")
         log_text = rtl_log.read_text() if rtl_log.exists() else ""
         rtl_threads = mask_stores(split_threads(log_text), masked, registers)
         reference = iss_threads
-        problems = unparsed_lines(log_text, "testbench")
+        problems += unparsed_lines(log_text, "testbench")
         if replay:
             replay_log = work / f"iss_{tag}.log"
             # the timed log gives the cycles that the line record is matched against
@@ -1200,15 +1331,20 @@ def run_case(job, runs, tb_bin, iss_bin):
         if "perf_clear" in config:
             if cycle_counted is None:
                 cycle_counted = ["CYCLE after PERF_CLEAR was not judged"]
-            cycle_row = (f"{name}_cycle", label, not cycle_counted,
-                         "; ".join(cycle_counted) or "CYCLE restarted at PERF_CLEAR")
+            cycle_row = Row(f"{name}_cycle", label, not cycle_counted,
+                            "; ".join(cycle_counted) or "CYCLE restarted at PERF_CLEAR",
+                            tuple(cycle_counted))
         else:
             cycle_row = None
-        cycles = verdict.split("cycles=")[-1] if "cycles=" in verdict else "?"
-        if problems:
-            results.append((name, label, False, "; ".join(problems)))
+        cycles = ended.group(2)
+        if problems == reports:
+            detail = "; ".join(problems + [f"every other check passed, cycles={cycles}"])
         else:
-            results.append((name, label, True, f"cycles={cycles}"))
+            detail = "; ".join(problems)
+        if problems:
+            results.append(Row(name, label, False, detail, tuple(problems)))
+        else:
+            results.append(Row(name, label, True, f"cycles={cycles}"))
             finished.append(CaseRun(name, config_run, image, timed_log, text))
         if cycle_row:
             results.append(cycle_row)
@@ -1464,7 +1600,7 @@ def measure(finished):
         value, how, passed = plan()
         lines.append(f"RESULT {name} {value if value is not None else 'none'} ({how})")
         kind = "report" if name in UNBOUNDED else "target"
-        rows.append((f"measure_{name}", kind, passed, value if value is not None else how))
+        rows.append(Row(f"measure_{name}", kind, passed, value if value is not None else how))
     return rows, lines
 
 
@@ -1479,7 +1615,7 @@ def run_unit(seeds, jobs):
         verdict = last_line(text) if code is not None else text
         passed = code == 0 and any(row.startswith("DMEM UNIT PASS") for row in text.splitlines())
         detail = next((row for row in text.splitlines() if row.startswith("DMEM UNIT")), verdict)
-        results.append(("dmem_unit", f"seed={seed}", passed, detail))
+        results.append(Row("dmem_unit", f"seed={seed}", passed, detail))
     return results
 
 
@@ -1667,7 +1803,7 @@ def main():
     results = []
     try:
         require_tool("verilator")
-        known = read_known_issues()
+        issues = read_known_issues()
 
         if selected("dmem_unit", args.filters) and not args.measure and not soak:
             require_file(UNIT_FILES, "memory unit test file list")
@@ -1684,9 +1820,11 @@ def main():
         jobs = [job for case in cases for job in case_jobs(case)
                 if selected(job.name, args.filters)
                 and not (args.measure and job.threads != FULL_THREADS)]
+        left_out = set()
         if args.tb_bin and not args.tb2_bin and any(job.threads != FULL_THREADS for job in jobs):
             # a given four-thread binary says nothing of the two-thread build
             print("NOTE two-thread runs left out, --tb-bin was given without --tb2-bin")
+            left_out = {job.name for job in jobs if job.threads != FULL_THREADS}
             jobs = [job for job in jobs if job.threads == FULL_THREADS]
         if not jobs and not results:
             raise Setup(f"no test case in {CASES} matches {args.filters or 'anything'}")
@@ -1721,8 +1859,9 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    tally = Tally(issues)
     for row in results:
-        print(format_row(row, known))
+        tally.report(row)
 
     finished = []
     if soak:
@@ -1737,7 +1876,7 @@ def main():
         for job in jobs:
             rows, done = futures[job].result()
             for row in rows:
-                print(format_row(row, known), flush=True)
+                tally.report(row)
             results += rows
             finished += done
             # the files of a passing soak program are removed to bound the disk space
@@ -1749,32 +1888,56 @@ def main():
     elif args.measure or (not args.quick and not args.filters):
         rows, lines = measure(finished)
         for row in rows:
-            print(format_row(row, known))
+            tally.report(row)
         results += rows
         for line in lines:
             print(line)
         BUILD.mkdir(parents=True, exist_ok=True)
         (BUILD / "results.txt").write_text("\n".join(lines) + "\n")
 
-    passed = sum(1 for row in results if row[2])
-    known_failures = sum(1 for row in results if not row[2] and row[0] in known)
-    failed = len(results) - passed - known_failures
-    if known_failures:
-        print(f"{known_failures} known")
-    print(f"{passed} passed, {failed} failed")
+    # an entry that selects no run is judged only where the whole suite ran
+    if not (soak or args.quick or args.measure or args.filters):
+        tally.unused(left_out)
+    counts = tally.counts
+    failed = counts["FAIL"] + counts["STALE"]
+    if counts["KNOWN"]:
+        print(f"{counts['KNOWN']} known")
+    if counts["STALE"]:
+        print(f"{counts['STALE']} known issues no longer occur")
+    print(f"{counts['PASS']} passed, {failed} failed")
     print(f"total time {time.monotonic() - started:.0f} s")
     return 1 if failed else 0
 
 
-def format_row(row, known):
-    name, label, passed, detail = row
-    if passed:
-        status = "PASS"
-    elif name in known:
-        status = "KNOWN"
-    else:
-        status = "FAIL"
-    return f"{status:5} {name} {label} {detail}"
+class Tally:
+    def __init__(self, issues):
+        self.issues = issues
+        self.counts = {"PASS": 0, "KNOWN": 0, "FAIL": 0, "STALE": 0}
+        self.used = set()
+        self.names = set()
+
+    def report(self, row):
+        status, listed, stale, unlisted = judge(row, self.issues)
+        self.counts[status] += 1
+        self.names.add(row.name)
+        self.used.update(issue.line for issue in listed)
+        text = f"{status:5} {row.name} {row.label} {row.detail}"
+        if status == "FAIL" and listed:
+            text += " (not a known issue: " + "; ".join(unlisted) + ")"
+        for issue in stale:
+            self.counts["STALE"] += 1
+            text += (f"\nSTALE {row.name} {row.label} known issue of line {issue.line} "
+                     f"({issue.failure}) no longer occurs")
+        print(text, flush=True)
+
+    def unused(self, left_out):
+        for issue in self.issues:
+            if issue.line in self.used or issue.case in left_out:
+                continue
+            where = "no run of the case" if issue.case in self.names else "no case of the suite"
+            self.counts["STALE"] += 1
+            print(f"STALE {issue.case} known issue of line {issue.line} ({issue.failure}) "
+                  f"selects {where}")
 
 
 if __name__ == "__main__":

@@ -549,7 +549,8 @@ def run_top(cases, work, env, timeout, shared=False):
     text = log.read_text()
     if code == 0:
         return "survived", seconds
-    if re.search(r"^FAIL ", text, re.M):
+    # a listed failure that went away shows as STALE
+    if re.search(r"^(?:FAIL|STALE) ", text, re.M):
         return "killed", seconds
     return "not built", seconds
 
