@@ -127,11 +127,14 @@ unit, which the layout item below does not meet.
   its line rises (`i_irq_wait_memop`, `dv/tests/known_issues.txt`). The wait
   of a memop packet ends at the W of its write micro-op, and the thread
   issues nothing after a wait until its decision is seen, so the handler
-  packet issues 13 cycles after the rise and `IrqLatency` stops three of the
-  six runs. A plain `wait` in the same cycle is taken within the bound,
-  because the entry micro-op follows a wait in flight and finishes it. Meeting
-  the bound here needs the wait of a memop packet to end at its first pass.
-  No data is corrupted and nothing hangs.
+  packet issues 13 cycles after the rise and `IrqLatency` fails once in each
+  of three of the six runs. A plain `wait` in the same cycle is taken within
+  the bound, because the entry micro-op follows a wait in flight and finishes
+  it. Meeting the bound here needs the wait of a memop packet to end at its
+  first pass. The three runs go on past the assertion to the end of the
+  program, and in each the commit log equals the ISS replay (95 records) and
+  the data memory equals the image with the logged stores, so no data is
+  corrupted and nothing hangs in them.
 - Two units are over their cell budgets (`make synth`, `doc/synthesis.rst`).
   `eel_fetch` has 85.9k cells against 30k: its four thread front ends take
   about 12k each (six 128-bit lines, the loop start lines and 32-bit loop
