@@ -328,11 +328,11 @@ class KnownIssue:
     reason: str
 
     # an empty run list stands for every testbench run of the case
-    def selects(self, row):
+    def selects(self, row, any_run=False):
         if row.name != self.case:
             return False
         fields = label_fields(row.label)
-        if not self.runs:
+        if not self.runs or any_run:
             return any(field.startswith("mode=") for field in fields)
         return any(selector <= fields for selector in self.runs)
 
@@ -387,11 +387,13 @@ def read_known_issues():
 
 # A failing row is known when every one of its problems matches an entry that selects it. An
 # entry that selects a row whose problems do not match it is stale.
-def judge(row, issues):
-    listed = [issue for issue in issues if issue.selects(row)]
+# With any_run, as in the coverage build, an entry selects every testbench run of its case and
+# is never stale.
+def judge(row, issues, any_run=False):
+    listed = [issue for issue in issues if issue.selects(row, any_run)]
     failures = () if row.passed else row.failures()
     stale = [issue for issue in listed
-             if not any(issue.matches(problem) for problem in failures)]
+             if not any_run and not any(issue.matches(problem) for problem in failures)]
     unlisted = [problem for problem in failures
                 if not any(issue.matches(problem) for issue in listed)]
     if row.passed:
@@ -1780,6 +1782,9 @@ def main():
     parser.add_argument("--bin-build", help="build folder of the ISS and the plain testbenches, "
                         "shared with other runs (default: the build folder)")
     parser.add_argument("--tb-bin", help="use this testbench binary instead of building one")
+    parser.add_argument("--known-any-run", action="store_true",
+                        help="match known issues by case and failure only, for a testbench whose "
+                             "random draws differ from the plain build's")
     parser.add_argument("--tb2-bin", help="use this two-thread testbench binary instead of "
                         "building one")
     parser.add_argument("--iss-bin", help="use this ISS binary instead of building one")
@@ -1859,7 +1864,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    tally = Tally(issues)
+    tally = Tally(issues, args.known_any_run)
     for row in results:
         tally.report(row)
 
@@ -1910,14 +1915,15 @@ def main():
 
 
 class Tally:
-    def __init__(self, issues):
+    def __init__(self, issues, any_run=False):
         self.issues = issues
+        self.any_run = any_run
         self.counts = {"PASS": 0, "KNOWN": 0, "FAIL": 0, "STALE": 0}
         self.used = set()
         self.names = set()
 
     def report(self, row):
-        status, listed, stale, unlisted = judge(row, self.issues)
+        status, listed, stale, unlisted = judge(row, self.issues, self.any_run)
         self.counts[status] += 1
         self.names.add(row.name)
         self.used.update(issue.line for issue in listed)
@@ -1932,7 +1938,7 @@ class Tally:
 
     def unused(self, left_out):
         for issue in self.issues:
-            if issue.line in self.used or issue.case in left_out:
+            if self.any_run or issue.line in self.used or issue.case in left_out:
                 continue
             where = "no run of the case" if issue.case in self.names else "no case of the suite"
             self.counts["STALE"] += 1

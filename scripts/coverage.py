@@ -105,7 +105,7 @@ def core_suite(build, jobs, quick, bin_build):
         "tb_eel_core", jobs,
         extra=COVERAGE_FLAGS + [str(path) for path in BINDS])
     cmd = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--build", str(build),
-           "--tb-bin", str(tb_bin), "--jobs", str(jobs)]
+           "--tb-bin", str(tb_bin), "--jobs", str(jobs), "--known-any-run"]
     if bin_build:
         cmd += ["--bin-build", str(bin_build)]
     if quick:
