@@ -27,6 +27,7 @@ module eel_ctl
 
   input  logic [NumIrq-1:0]             irq_i,
   output irq_req_t [MaxThreads-1:0]     irq_req_o,
+  output logic [MaxThreads-1:0]         irq_next_o,
 
   output dbg_req_t                      dbg_req_o,
   input  dbg_rsp_t                      dbg_rsp_i,
@@ -463,6 +464,18 @@ module eel_ctl
   end
 
   assign irq_req_o = irq_req_q;
+
+  // A request of the next cycle is valid exactly when some enabled line is
+  // routed to the thread, whatever its priority.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      irq_next_o[t] = 1'b0;
+      for (int k = 0; k < NumIrq; k++) begin
+        irq_next_o[t] |= irq_pending[k] && irq_cfg_q[k].target == tid_t'(t);
+      end
+      irq_next_o[t] &= t < NUM_THREADS;
+    end
+  end
 
   // debug accesses
   // A window access of a halted thread is carried out by a micro-op in the

@@ -33,6 +33,7 @@ module tb_ctl
 
   logic [NumIrq-1:0]             irq = '0;
   irq_req_t [MaxThreads-1:0]     irq_req;
+  logic     [MaxThreads-1:0]     irq_next;
   dbg_req_t                      dbg_req;
   dbg_rsp_t                      dbg_rsp = '0;
   run_ctl_t                      run_ctl;
@@ -81,6 +82,7 @@ module tb_ctl
     .s_axi_rresp_o(rresp),
     .irq_i(irq),
     .irq_req_o(irq_req),
+    .irq_next_o(irq_next),
     .dbg_req_o(dbg_req),
     .dbg_rsp_i(dbg_rsp),
     .run_ctl_o(run_ctl),
@@ -235,8 +237,13 @@ module tb_ctl
     if (route_check) begin
       for (int t = 0; t < MaxThreads; t++) begin
         irq_req_t want;
+        irq_req_t next;
         want = route(irq_d2, t);
+        next = route(irq_d1, t);
         checks++;
+        if (irq_next[t] !== next.valid) begin
+          fail($sformatf("thread %0d next request %0d, expected %0d", t, irq_next[t], next.valid));
+        end
         if (irq_req[t].valid !== want.valid ||
             (want.valid && irq_req[t].line !== want.line)) begin
           fail($sformatf("thread %0d request %0d/%0d, expected %0d/%0d", t, irq_req[t].valid,
