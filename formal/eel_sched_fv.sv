@@ -12,6 +12,7 @@ module eel_sched_fv
   input run_ctl_t                      run_ctl_i,
   input sched_cfg_t                    sched_cfg_i,
   input irq_req_t     [MaxThreads-1:0] irq_req_i,
+  input logic         [MaxThreads-1:0] irq_next_i,
   input logic         [MaxThreads-1:0] irq_ie_i,
   input dbg_req_t                      dbg_i
 );
@@ -80,6 +81,7 @@ module eel_sched_fv
     .perf_issue_tid_o(perf_issue_tid),
     .perf_empty_o    (perf_empty),
     .irq_req_i       (irq_req_i),
+    .irq_next_i      (irq_next_i),
     .irq_ie_i        (irq_ie_i),
     .vec_issue_o     (vec_issue),
     .irq_park_o      (),
@@ -428,11 +430,12 @@ module eel_sched_fv
   end
 
   // reserved thread, judged one cycle later when its packet is in R
-  // An interrupt entry micro-op may use any turn but a reserved one, so it
-  // is not counted as an issue, and cycles with an interrupt pending or in
-  // flight are left to the latency check.
+  // An interrupt entry micro-op is not counted as an issue, and cycles with an
+  // interrupt pending or in flight are left to the latency check, as is a
+  // memop first pass held in the cycle before its request arrives.
   tid_t resv;
   logic head_present;
+  logic head_memop;
   logic eligible;
   logic eligible_q;
   logic resv_en_q;
@@ -447,12 +450,14 @@ module eel_sched_fv
     resv     = sched_cfg_i.resv_tid;
     // the scheduler takes the vector buffer in place of the queue head
     head_present = u_dut.vec_sel[resv] ? vec_ready_i : head_valid_i[resv];
+    head_memop   = u_dut.vec_sel[resv] ? vec_sum_i.has_memop : head_sum_i[resv].has_memop;
     eligible = sched_cfg_i.resv_en && int'(resv) < NumThreads && cfg_age == 2'd3 &&
                state[resv] == TS_RUNNING && head_present &&
                !redirect_hit[resv] && !wdec_hit[resv] &&
                !halt_pending_q[resv] && !run_ctl_i.halt[resv] &&
                !stepping_q[resv] && !wait_in_flight[resv] &&
-               !(irq_req_i[resv].valid && irq_ie_i[resv]) && !irq_in_flight[resv];
+               !(irq_req_i[resv].valid && irq_ie_i[resv]) &&
+               !(irq_next_i[resv] && irq_ie_i[resv] && head_memop) && !irq_in_flight[resv];
   end
 
   always_ff @(posedge clk_i) begin

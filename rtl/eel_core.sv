@@ -88,6 +88,7 @@ module eel_core
 
   // interrupts and debug
   irq_req_t [MaxThreads-1:0]            irq_req;
+  logic [MaxThreads-1:0]                irq_next;
   logic [MaxThreads-1:0]                irq_ie;
   logic [MaxThreads-1:0][31:0]          evb;
   logic [MaxThreads-1:0][3:0][31:0]     run_loop;
@@ -152,6 +153,7 @@ module eel_core
     .perf_issue_tid_o(perf_issue_tid),
     .perf_empty_o(perf_empty),
     .irq_req_i(irq_req),
+    .irq_next_i(irq_next),
     .irq_ie_i(irq_ie),
     .vec_issue_o(vec_issue),
     .irq_park_o(irq_park),
@@ -299,6 +301,7 @@ module eel_core
     .s_axi_rresp_o(s_axi_rresp_o),
     .irq_i(irq_i),
     .irq_req_o(irq_req),
+    .irq_next_o(irq_next),
     .dbg_req_o(dbg_req),
     .dbg_rsp_i(dbg_rsp),
     .run_ctl_o(run_ctl),

@@ -34,6 +34,7 @@ module eel_sched
   output logic perf_empty_o,
 
   input  irq_req_t [MaxThreads-1:0] irq_req_i,
+  input  logic     [MaxThreads-1:0] irq_next_i,
   input  logic     [MaxThreads-1:0] irq_ie_i,
   output vec_issue_t                vec_issue_o,
   output irq_req_t [MaxThreads-1:0] irq_park_o,
@@ -88,6 +89,10 @@ module eel_sched
   thread_vec_t                    entry_wait_d;
   thread_vec_t                    write_due;
   thread_vec_t                    woken;
+  thread_vec_t                    lock_woken_q;
+  thread_vec_t                    lock_woken_d;
+  logic          [MaxThreads-1:0][2:0] e2_age_q;
+  thread_vec_t                    head_memop;
   thread_vec_t                    hold;
   thread_vec_t                    head_cr_rd;
 
@@ -263,6 +268,37 @@ module eel_sched
     end
   end
 
+  // woken by an unlock
+  // The memory wakes a thread that met another thread's lock in the cycle
+  // after the owner's write-unlock, so with the owner's write micro-op in E3,
+  // two to four cycles after the woken thread's requests left in E2. Any
+  // other wake seen at that moment is taken for an unlock wake as well, which
+  // only holds a memop first pass that did not need it.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      lock_woken_d[t] = (lock_woken_q[t] && woken[t]) ||
+                        (wake_i[t] && e2_age_q[t] >= 3'd2 && e2_age_q[t] <= 3'd4 &&
+                         live[StE3] && mwr_q[StE3] && tid_q[StE3] != tid_t'(t));
+      head_memop[t]   = head_sum_i[t].has_memop;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_woken_q <= '0;
+      e2_age_q     <= '1;
+    end else begin
+      lock_woken_q <= lock_woken_d;
+      for (int t = 0; t < MaxThreads; t++) begin
+        if (live[StE2] && tid_q[StE2] == tid_t'(t)) begin
+          e2_age_q[t] <= 3'd1;
+        end else if (e2_age_q[t] != 3'd7) begin
+          e2_age_q[t] <= e2_age_q[t] + 3'd1;
+        end
+      end
+    end
+  end
+
   // vector packet
   // The ready flag of eel_fetch is registered from the reservation of the
   // last cycle, so it is not used in the cycle after a reservation change.
@@ -309,6 +345,7 @@ module eel_sched
     .in_e2_i      (in_e2),
     .hold_i       (hold),
     .woken_i      (woken),
+    .lock_woken_i (lock_woken_q),
     .replay_i     (replay),
     .entry_hold_i (entry_hold),
     .slot_taken_i (write_slot || op_slot),
@@ -352,6 +389,7 @@ module eel_sched
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .irq_req_i    (irq_req_i),
+    .irq_next_i   (irq_next_i),
     .irq_ie_i     (irq_ie_i),
     .dbg_i        (dbg_i),
     .vec_ready_i  (vec_ready),
@@ -361,6 +399,8 @@ module eel_sched
     .state_i      (state),
     .halt_i       (halt),
     .step_i       (step),
+    .head_valid_i (head_valid_i),
+    .head_memop_i (head_memop),
     .stage_valid_i(valid_q),
     .stage_tid_i  (tid_q),
     .stage_irq_i  (irq_st_q),
@@ -614,6 +654,7 @@ module eel_sched
                     !redirect_kill[resv] && !wdec_kill[resv] &&
                     !halt[resv] && !run_ctl_i.halt[resv] && !step[resv] &&
                     !wait_hold[resv] && !(irq_req_i[resv].valid && irq_ie_i[resv]) &&
+                    !(irq_next_i[resv] && irq_ie_i[resv] && head_sum[resv].has_memop) &&
                     !irq_live[resv];
 
     // an issue is judged in R, where write micro-ops count and entry micro-ops do not
@@ -815,6 +856,30 @@ module eel_sched
 
   `EEL_ASSERT(DebugOneInFlight, !grant_o.dbg || debug_q == '0)
   `EEL_ASSERT(DebugNotRemoved, !debug_lost)
+
+  // own turns in interleaved mode
+  // An owner that nothing of its own holds issues in its turn. Of the holds on
+  // a memop first pass only its own write pass, its own coming request and a
+  // thread woken by an unlock may cost it the turn.
+  logic owner_free;
+  logic owner_memop_held;
+
+  always_comb begin
+    thread_vec_t unlocked;
+    logic        reserved;
+
+    reserved = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == turn;
+    unlocked = woken & lock_woken_q;
+    unlocked[turn] = 1'b0;
+    owner_memop_held = head_sum[turn].has_memop &&
+                       ((reserved && irq_next_i[turn] && irq_ie_i[turn]) ||
+                        (!reserved && (u_issue.after_write_q[turn] ||
+                                       (!replay[turn] && unlocked != '0))));
+    owner_free = exists[turn] && head_valid[turn] && !hold[turn] && !u_issue.hazard[turn] &&
+                 !owner_memop_held;
+  end
+
+  `EEL_ASSERT(TurnOwnerIssues, sched_cfg_i.dynamic || !owner_free || (issue && sel_tid == turn))
 
   // stage control
   `EEL_ASSERT(IssueRunning, !issue || state[sel_tid] == TS_RUNNING)

@@ -9,6 +9,7 @@ module eel_sched_irq
   input logic rst_ni,
 
   input irq_req_t [MaxThreads-1:0] irq_req_i,
+  input logic     [MaxThreads-1:0] irq_next_i,
   input logic     [MaxThreads-1:0] irq_ie_i,
   // only the valid and tid fields are used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -25,6 +26,8 @@ module eel_sched_irq
   input thread_state_e [MaxThreads-1:0] state_i,
   input logic          [MaxThreads-1:0] halt_i,
   input logic          [MaxThreads-1:0] step_i,
+  input logic          [MaxThreads-1:0] head_valid_i,
+  input logic          [MaxThreads-1:0] head_memop_i,
 
   input logic [ NumStages-1:0] stage_valid_i,
   input tid_t [ NumStages-1:0] stage_tid_i,
@@ -68,6 +71,8 @@ module eel_sched_irq
   thread_vec_t irq_early;
   thread_vec_t irq_near;
   thread_vec_t irq_cand;
+  thread_vec_t idle;
+  thread_vec_t next_hold;
   thread_vec_t older_live;
   thread_vec_t vec_early;
   thread_vec_t vec_sel;
@@ -127,10 +132,20 @@ module eel_sched_irq
     end
   end
 
-  // The reserved thread sends its micro-op in its own turn or the one after,
-  // so that its next own turn finds the micro-op in E2 or E3. The turn after
-  // is skipped while the thread's own packet of its turn is in R, so the
-  // micro-op never follows an own packet by one cycle.
+  // owners that leave their turn unused
+  // Only registered state is used, so the micro-op stays off the ready path.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      idle[t] = !exists[t] || state_i[t] != TS_RUNNING || !head_valid_i[t] || halt_i[t] ||
+                run_halt_i[t] || irq_pend[t] || irq_live[t];
+    end
+  end
+
+  // An entry micro-op takes a turn of its own thread. In dynamic mode it may
+  // also take a turn whose owner leaves it unused, but never the reserved
+  // thread's. The reserved thread's micro-op may then take the turn after
+  // its own, unless its own packet of that turn is in R, so the micro-op never
+  // follows an own packet by one cycle.
   assign resv_in_r = stage_valid_i[StR] && stage_tid_i[StR] == sched_cfg_i.resv_tid &&
                      !stage_mwr_i[StR] && !stage_irq_i[StR];
 
@@ -138,16 +153,28 @@ module eel_sched_irq
     logic resv_turn;
     logic resv_next;
     logic resv_due;
+    logic turn_free;
 
+    turn_free = sched_cfg_i.dynamic &&
+                (idle[turn_i] || (next_hold[turn_i] && head_memop_i[turn_i]));
     resv_turn = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == turn_i;
-    resv_next = sched_cfg_i.resv_en && sched_cfg_i.resv_tid + tid_t'(1) == turn_i && !resv_in_r;
+    resv_next = sched_cfg_i.resv_en && sched_cfg_i.resv_tid + tid_t'(1) == turn_i && !resv_in_r &&
+                turn_free;
     resv_due = sched_cfg_i.resv_en && irq_cand[sched_cfg_i.resv_tid] && (resv_turn || resv_next);
+
+    // a debug access waits for the next turn rather than delay the reserved entry
+    dbg_slot = dbg_i.valid && !dbg_sent_q && dbg_i.tid == turn_i &&
+               state_i[turn_i] == TS_HALTED && exists[turn_i] && !resv_due;
+
     marker_slot = 1'b0;
     marker_tid = '0;
     if (resv_due) begin
       marker_slot = 1'b1;
       marker_tid = sched_cfg_i.resv_tid;
-    end else if (!resv_turn) begin
+    end else if (!resv_turn && irq_cand[turn_i]) begin
+      marker_slot = 1'b1;
+      marker_tid = turn_i;
+    end else if (!resv_turn && turn_free) begin
       for (int t = MaxThreads - 1; t >= 0; t--) begin
         if (irq_cand[t] && !(sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t))) begin
           marker_slot = 1'b1;
@@ -155,29 +182,29 @@ module eel_sched_irq
         end
       end
     end
-    if (resv_turn && marker_tid != turn_i) begin
+    if (write_slot_i || dbg_slot) begin
       marker_slot = 1'b0;
     end
-
-    // a debug access waits for the next turn rather than delay the reserved entry
-    dbg_slot = dbg_i.valid && !dbg_sent_q && dbg_i.tid == turn_i &&
-               state_i[turn_i] == TS_HALTED && exists[turn_i] && !resv_due;
 
     op_slot = !write_slot_i && (dbg_slot || marker_slot);
   end
 
   // first passes held for the reserved entry
-  // Only the thread whose turn follows the reserved one is held. Its write
-  // pass would land in the one foreign turn that the reserved micro-op can
-  // use, and a write pass is placed without a ready check.
+  // In dynamic mode the thread whose turn follows the reserved one is held,
+  // so that its turn is left to the reserved micro-op. The reserved thread
+  // holds its own first pass in the cycle before its request arrives,
+  // because its write pass would take the own turn that the micro-op needs.
   always_comb begin
     tid_t resv;
     tid_t next;
 
     resv = sched_cfg_i.resv_tid;
     next = resv + tid_t'(1);
-    entry_hold_o = '0;
-    entry_hold_o[next] = sched_cfg_i.resv_en && irq_pend[resv] && !irq_live[resv];
+    next_hold = '0;
+    next_hold[next] = sched_cfg_i.dynamic && sched_cfg_i.resv_en && irq_pend[resv] &&
+                      !irq_live[resv];
+    entry_hold_o = next_hold;
+    entry_hold_o[resv] = sched_cfg_i.resv_en && irq_next_i[resv] && irq_ie_i[resv];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,6 +279,8 @@ module eel_sched_irq
 `ifndef SYNTHESIS
   `EEL_ASSERT(MarkerNotInResvTurn, !(op_slot && !dbg_slot && sched_cfg_i.resv_en &&
                                      turn_i == sched_cfg_i.resv_tid && marker_tid != turn_i))
+  `EEL_ASSERT(EntryOwnTurn, !(op_slot && !dbg_slot && !sched_cfg_i.dynamic &&
+                             marker_tid != turn_i))
   `EEL_ASSERT(ResvEntryNotBehindOwn, !(op_slot && !dbg_slot && sched_cfg_i.resv_en &&
                                         marker_tid == sched_cfg_i.resv_tid &&
                                         turn_i == sched_cfg_i.resv_tid + tid_t'(1) && resv_in_r))

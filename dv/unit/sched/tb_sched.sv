@@ -39,6 +39,7 @@ module tb_sched
   logic                           perf_empty;
 
   irq_req_t      [MaxThreads-1:0] irq_req;
+  logic          [MaxThreads-1:0] irq_next;
   logic          [MaxThreads-1:0] irq_ie;
   vec_issue_t                     vec_issue;
   irq_req_t      [MaxThreads-1:0] irq_park;
@@ -67,6 +68,7 @@ module tb_sched
     .perf_issue_tid_o(perf_issue_tid),
     .perf_empty_o    (perf_empty),
     .irq_req_i       (irq_req),
+    .irq_next_i      (irq_next),
     .irq_ie_i        (irq_ie),
     .vec_issue_o     (vec_issue),
     .irq_park_o      (irq_park),
@@ -98,6 +100,8 @@ module tb_sched
   bit            woken         [MaxThreads];
   bit            replay        [MaxThreads];
   bit            after_write   [MaxThreads];
+  bit            lock_woken    [MaxThreads];
+  int            e2_age        [MaxThreads];
   flight_t       flight        [$];
   bit            redirect_due  [MaxThreads];
   bit            head_gone     [MaxThreads];
@@ -117,6 +121,7 @@ module tb_sched
   int            memop_holds;
   int            early_wake_holds;
   int            after_write_holds;
+  int            unlock_holds;
   int            write_issues;
   int            write_removed;
   int            write_redirected;
@@ -371,6 +376,7 @@ module tb_sched
     // The vector buffer is offered at random, and with no interrupt taken it
     // must never be granted.
     irq_req   = '0;
+    irq_next  = '0;
     irq_ie    = '0;
     vec_ready = sched_cfg.resv_en && chance(50) != 0;
     vec_sum   = random_summary();
@@ -397,6 +403,12 @@ module tb_sched
       sched_cfg.resv_tid = tid_t'($urandom_range(NUM_THREADS - 1));
     end
   endtask
+
+  function automatic bit write_slot_e3_other(int t, bit kill_w[MaxThreads]);
+    int i;
+    i = in_stage(StE3);
+    return i >= 0 && flight[i].mwr && !kill_w[flight[i].tid] && flight[i].tid != tid_t'(t);
+  endfunction
 
   // one cycle of the reference, checked against the outputs
   task automatic step_model();
@@ -494,13 +506,14 @@ module tb_sched
         other_woken  = 0;
         other_replay = 0;
         for (int u = 0; u < MaxThreads; u++) begin
-          if (u != t && woken_hold[u]) other_woken = 1;
+          if (u != t && woken_hold[u] && (sched_cfg.dynamic || lock_woken[u])) other_woken = 1;
           if (u != t && (replay[u] || (model_state[u] == TS_PARKED && woken[u]))) other_replay = 1;
         end
         if ((!replay[t] && other_woken) || after_write[t]) begin
           if (!hold) begin
             memop_holds++;
             if (after_write[t]) after_write_holds++;
+            else if (!sched_cfg.dynamic) unlock_holds++;
             else if (!other_replay) early_wake_holds++;
           end
           hold = 1;
@@ -737,8 +750,256 @@ module tb_sched
       if (flight[i].removed >= 0 && flight[i].removed <= cycle + 1) flight.delete(i);
     end
 
+    // woken by an unlock: a wake two to four cycles after the thread's last
+    // E2, with a write micro-op of another thread in E3
+    for (int t = 0; t < MaxThreads; t++) begin
+      bit unlock_wake;
+      int i;
+      unlock_wake = wake[t] && e2_age[t] >= 2 && e2_age[t] <= 4 && write_slot_e3_other(t, kill_w);
+      lock_woken[t] = (lock_woken[t] && woken_hold[t]) || unlock_wake;
+      i = in_stage(StE2);
+      if (i >= 0 && flight[i].tid == tid_t'(t) && !kill_w[t]) e2_age[t] = 1;
+      else if (e2_age[t] < 7) e2_age[t]++;
+    end
+
     turn = turn + 1'b1;
     cycle++;
+  endtask
+
+  // directed cases of the own turns in interleaved mode
+  // Threads 0 and 1 run short loops of plain and memop packets, and every
+  // packet is decided in the cycle after its W. The watched thread must issue
+  // in each of its turns in which it runs, shows a head and owes no write
+  // pass.
+  //   0: line 3 of thread 0 rises every 60 to 80 cycles, no reservation
+  //   1: the same with thread 0 reserved and a memop in its loop
+  //   2: the same with thread 0 reserved and a memop in the loop of thread 1
+  //   3: every packet of thread 1 parks on an L2 miss, memops in thread 0
+  //   4: thread 1 is retried on the lock of thread 0, whose next first pass
+  //      must wait for its replay
+  localparam int unsigned TurnCycles = 2000;
+  localparam int unsigned TurnCases = 5;
+
+  int turn_lost    [TurnCases];
+  int turn_checked [TurnCases];
+  int turn_entries [TurnCases];
+  int turn_parks   [TurnCases];
+  int unlock_held;
+  int early_held;
+
+  task automatic turn_reset();
+    rst_n      = 1'b0;
+    head_valid = '0;
+    head_sum   = '0;
+    vec_sum    = '0;
+    vec_ready  = 1'b0;
+    redirect   = '0;
+    wdec       = '0;
+    wake       = '0;
+    irq_req    = '0;
+    irq_next   = '0;
+    irq_ie     = '0;
+    dbg        = '0;
+    run_ctl    = '0;
+    sched_cfg  = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic turn_case(int kind);
+    int   watched;
+    bit   loop_memop [2][3];
+    int   loop_len   [2];
+    int   pos        [2];
+    int   grant_kind [8];
+    tid_t grant_tid  [8];
+    bit   w_valid;
+    tid_t w_tid;
+    int   rise_at;
+    int   wake_at;
+    int   fetch_at;
+    int   woken_from;
+    bit   replaying;
+    bit   entry_vec;
+    bit   unlock_retry;
+    int   unlock_wake_at;
+    bit   line;
+    bit   line_q;
+    bit   line_qq;
+    int   ie_at;
+    int   rise_after;
+
+    turn_reset();
+    watched = kind == 3 || kind == 4 ? 0 : 1;
+    sched_cfg = '0;
+    if (kind == 1 || kind == 2) begin
+      sched_cfg.resv_en  = 1'b1;
+      sched_cfg.resv_tid = '0;
+    end
+    loop_len = '{3, 3};
+    loop_memop = '{'{0, 0, 0}, '{0, 0, 0}};
+    case (kind)
+      1: loop_memop[0][1] = 1;
+      2: loop_memop[1][0] = 1;
+      3, 4: begin
+        loop_memop[0][0] = 1;
+        loop_len[1] = 1;
+      end
+      default: ;
+    endcase
+    pos        = '{0, 0};
+    grant_kind = '{default: 0};
+    grant_tid  = '{default: '0};
+    w_valid    = 0;
+    w_tid      = '0;
+    rise_at    = kind <= 2 ? 50 + $urandom_range(3) : -1;
+    wake_at    = -1;
+    fetch_at   = -1;
+    woken_from = -1;
+    replaying  = 0;
+    entry_vec  = 0;
+    unlock_retry   = 0;
+    unlock_wake_at = -1;
+    line           = 0;
+    line_q         = 0;
+    line_qq        = 0;
+    ie_at          = 0;
+    rise_after     = -1;
+
+    for (int n = 0; n < TurnCycles; n++) begin
+      int slot;
+      int kind_w;
+      tid_t turn_now;
+
+      // inputs
+      run_ctl = '0;
+      if (n == 0) run_ctl.start[1:0] = 2'b11;
+      for (int t = 0; t < 2; t++) begin
+        head_valid[t]         = 1'b1;
+        head_sum[t]           = '0;
+        head_sum[t].has_mem   = loop_memop[t][pos[t]];
+        head_sum[t].has_memop = loop_memop[t][pos[t]];
+      end
+      if (fetch_at >= 0 && n < fetch_at) head_valid[1] = 1'b0;
+      vec_ready = sched_cfg.resv_en;
+      // In case 1 every other line rises just before an own turn of a memop
+      // first pass, which the reserved thread must then hold.
+      if (rise_at < 0 && rise_after >= 0 && n >= rise_after && n % 4 == 3 &&
+          loop_memop[0][pos[0]]) begin
+        rise_at = n;
+      end
+      if (n == rise_at) line = 1;
+      irq_next[0]     = line_q;
+      irq_req[0]      = '{valid: line_qq, line: 5'd3};
+      irq_ie[0]       = kind <= 2 && n >= ie_at;
+      wake = '0;
+      if (n == wake_at || n == unlock_wake_at) begin
+        wake[1]    = 1'b1;
+        woken_from = n + 1;
+      end
+
+      // decision on the packet that left W in the last cycle
+      wdec   = '0;
+      slot   = (n + 2) % 8;
+      kind_w = grant_kind[slot];
+      if (w_valid) begin
+        wdec.valid  = 1'b1;
+        wdec.tid    = w_tid;
+        wdec.commit = 1'b1;
+        if (kind_w == 3) begin
+          // entry micro-op: kept behind a handler packet of the buffer
+          if (!entry_vec) begin
+            wdec.commit = 1'b0;
+            wdec.exc    = 1'b1;
+            wdec.cause  = CauseIrq | 16'd3;
+          end
+          // the entry clears IE, and the handler drops the line and returns
+          line      = 0;
+          irq_ie[0] = 1'b0;
+          ie_at     = n + 10;
+          rise_at   = n + 60 + $urandom_range(20);
+          turn_entries[kind]++;
+          if (kind == 1 && turn_entries[kind] % 2 == 0) begin
+            rise_after = rise_at;
+            rise_at    = -1;
+          end
+        end else if ((kind == 3 || kind == 4) && kind_w == 1 && w_tid == tid_t'(1) && !replaying &&
+                     (kind == 3 || unlock_retry)) begin
+          wdec.commit = 1'b0;
+          wdec.park   = 1'b1;
+          replaying   = 1;
+          turn_parks[kind]++;
+          if (kind == 3) begin
+            wake_at  = n + 10 + $urandom_range(30);
+            fetch_at = wake_at + 6;
+          end else begin
+            fetch_at = unlock_wake_at + 12;
+          end
+        end else if (kind_w == 1 && w_tid == tid_t'(1)) begin
+          replaying    = 0;
+          unlock_retry = 0;
+        end
+      end
+
+      #1;
+      turn_now = tid_t'(n % 4);
+      if (u_dut.turn !== turn_now) fail($sformatf("directed case %0d turn out of step", kind));
+
+      if (kind == 1 && turn_now == '0 && irq_next[0] && head_sum[0].has_memop) begin
+        if (grant.head[0]) fail("reserved memop first pass issued before its request");
+        early_held++;
+      end
+
+      // own turns of the watched thread
+      if (turn_now == tid_t'(watched) && state[watched] == TS_RUNNING && head_valid[watched] &&
+          !(grant.write && grant.tid == tid_t'(watched)) && n > 8) begin
+        bit unlock_hold;
+        unlock_hold = kind == 4 && head_sum[watched].has_memop && woken_from >= 0;
+        turn_checked[kind]++;
+        if (unlock_hold) begin
+          if (grant.head[watched]) fail("memop first pass issued past a thread woken by an unlock");
+          unlock_held++;
+        end else if (!grant.head[watched]) begin
+          turn_lost[kind]++;
+          if (turn_lost[kind] <= 5) begin
+            $display("directed case %0d: thread %0d lost its turn in cycle %0d", kind, watched, n);
+          end
+        end
+      end
+
+      // bookkeeping of the grants
+      slot = n % 8;
+      grant_kind[slot] = 0;
+      grant_tid[slot]  = grant.tid;
+      if (grant.head != '0) grant_kind[slot] = 1;
+      if (grant.vec) grant_kind[slot] = 2;
+      if (grant.irq) grant_kind[slot] = 3;
+      if (grant.write) grant_kind[slot] = 4;
+      if (grant.irq) entry_vec = 0;
+      if (grant.vec) entry_vec = 1;
+      for (int t = 0; t < 2; t++) begin
+        if (grant.head[t]) pos[t] = (pos[t] + 1) % loop_len[t];
+      end
+      if (grant.head[1]) woken_from = -1;
+      // a packet of thread 1 whose E2 falls in the lock of thread 0 is retried on it
+      if (kind == 4 && grant.write && grant.tid == '0 && grant_kind[(n + 5) % 8] == 1 &&
+          grant_tid[(n + 5) % 8] == tid_t'(1)) begin
+        unlock_retry   = 1;
+        unlock_wake_at = n + 4;
+      end
+      w_valid = pipe[StW].valid;
+      w_tid   = pipe[StW].tid;
+      line_qq = line_q;
+      line_q  = line;
+      @(negedge clk);
+    end
+    $display("directed case %0d: own turns %0d lost %0d, entries %0d, parks %0d", kind,
+             turn_checked[kind], turn_lost[kind], turn_entries[kind], turn_parks[kind]);
+    if (turn_lost[kind] != 0) fail($sformatf("directed case %0d lost own turns", kind));
+    if (kind <= 2 && turn_entries[kind] < 20) begin
+      fail($sformatf("directed case %0d too few entries", kind));
+    end
+    if (kind >= 3 && turn_parks[kind] < 20) fail($sformatf("directed case %0d too few parks", kind));
   endtask
 
   task automatic set_phase(int phase);
@@ -799,6 +1060,13 @@ module tb_sched
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
 
+    cycle = 0;
+    for (int k = 0; k < TurnCases; k++) turn_case(k);
+    $display("directed cases: first passes held for an unlock %0d, before a request %0d",
+             unlock_held, early_held);
+    if (unlock_held == 0) fail("directed case 4 never held a first pass for an unlock");
+    if (early_held == 0) fail("directed case 1 never held a first pass before a request");
+
     rst_n      = 1'b0;
     head_valid = '0;
     head_sum   = '0;
@@ -807,6 +1075,7 @@ module tb_sched
     wdec       = '0;
     wake       = '0;
     irq_req    = '0;
+    irq_next   = '0;
     irq_ie     = '0;
     dbg        = '0;
     vec_ready  = 1'b0;
@@ -830,6 +1099,8 @@ module tb_sched
       woken[t]        = 0;
       replay[t]       = 0;
       after_write[t]  = 0;
+      lock_woken[t]   = 0;
+      e2_age[t]       = 7;
       redirect_due[t] = 0;
       head_gone[t]    = 0;
       issued[t]       = 0;
@@ -850,8 +1121,8 @@ module tb_sched
     for (int t = 0; t < NUM_THREADS; t++) $display("  issued[%0d] %0d", t, issued[t]);
     $display("  steals %0d parks %0d abandons %0d waits %0d steps %0d", steals, parks, abandons,
              waits, steps_done);
-    $display("  hazard stalls %0d memop holds %0d (early wake %0d, after write %0d)", hazard_stalls,
-             memop_holds, early_wake_holds, after_write_holds);
+    $display("  hazard stalls %0d memop holds %0d (early wake %0d, after write %0d, unlock %0d)",
+             hazard_stalls, memop_holds, early_wake_holds, after_write_holds, unlock_holds);
     $display("  write micro-ops %0d, removed %0d, kept through a redirect %0d", write_issues,
              write_removed, write_redirected);
     $display("  lock-reads removed in E2 %0d, issues removed in R after their decision cycle %0d",
