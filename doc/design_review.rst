@@ -61,7 +61,8 @@ endpoint is missing, and it reports the slack of each without failing on it.
      - high
      - A memop's first pass issues only in the thread's own turn, and its
        write pass exactly four cycles later. The write pass never parks or
-       faults, so it does not delay the handler.
+       faults, so it does not delay the handler. The reserved thread holds
+       its memop first pass in the cycle before its request arrives.
      - ``measure_irq_latency`` on ``i_irq_latency`` (the reserved thread runs memops)
    * - 6
      - The reserved thread's load is retried during the drain before its
@@ -201,7 +202,8 @@ their RTL was written. Rows 17 to 21 are the faults found.
        thread would starve.
      - high
      - The hold counts a thread as woken from the cycle its wake is recorded
-       for a packet in E3 or W.
+       for a packet in E3 or W. In interleaved mode it counts only a thread
+       woken by an unlock.
      - ``c_memop_two_loops`` in both modes with a bound per iteration, and the
        protocol model runs ``protocol`` and ``protocol_hold_registered``
    * - 19

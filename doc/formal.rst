@@ -87,13 +87,16 @@ The reserved thread is eligible in a cycle when all of the following hold:
 * no halt is pending and it is not single-stepping,
 * no packet of it with ``is_wait`` is in flight or waiting for its decision,
 * no interrupt is pending for it and no entry micro-op of it is in flight,
+* its head is not a memop first pass held because its request arrives in the
+  next cycle (``irq_next_i``) with IE set,
 * the scheduling configuration has not changed in this or the three previous
   cycles.
 
 The last rule is needed because a packet issued under the previous
 configuration, in a turn that was not its own, may still be within distance 4
 and hold the first own turn. Interrupt cycles are left to the interrupt
-latency check, because an entry micro-op may use any turn but a reserved one.
+latency check, and so is the cycle before a request arrives, in which the
+thread holds its own memop first pass for the entry.
 
 The harness counts consecutive eligible cycles without an issue and asserts
 that the count stays below 4. An issue is a packet of the thread in the R-stage

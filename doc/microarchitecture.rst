@@ -155,7 +155,8 @@ Scheduling
 
 Turn k (cycle count mod 4) belongs to thread k.
 
-* Interleaved mode: the owner of the turn issues if it is ready.
+* Interleaved mode: the owner of the turn issues if it is ready, and no
+  other thread's packet or micro-op takes the turn.
 * Dynamic mode: the owner issues if it is ready. Otherwise, unless the owner
   is the reserved thread, the first ready thread in a rotating priority order
   takes the turn. The order starts after the thread that last took a turn
@@ -189,17 +190,31 @@ and E2, which ``eel_sched`` keeps:
 * After a packet with ``is_wait`` the thread issues nothing until the decision
   on that packet has been seen.
 
-A memop first pass of the thread whose turn follows the reserved thread's turn
-is held while the reserved thread has an interrupt request that it can take
-and its entry micro-op has not yet issued (``entry_hold`` of
-``eel_sched_irq``). A write pass takes its turn without a ready check, and the
-write pass of that thread would fall in the only foreign turn that the
-reserved micro-op can use. The hold is formed from the routed request of
-``eel_ctl`` and the stage registers, so it adds one gate to the memop hold on
-the S path. It ends when the micro-op issues, which depends only on packets of
-the reserved thread, so it never waits on the held thread and cannot deadlock
-with the memop starvation hold. In dynamic mode another thread can take the
-held turn.
+In interleaved mode a thread that is ready issues in every own turn. Only its
+own state and the answers to its own accesses can cost it a turn, such as a
+hazard, a wait, its write pass, the own turn after its write pass for a memop
+first pass, a park or its own interrupt. The one exception is the memop
+starvation hold of a thread woken by an unlock (Memops), which the starvation
+bound needs.
+``TurnOwnerIssues`` of ``eel_sched`` asserts the rule in every simulation.
+
+Two memop holds serve the reserved thread's interrupt entry (``entry_hold``
+of ``eel_sched_irq``):
+
+* The reserved thread holds its own memop first pass in the cycle before its
+  request arrives, while ``irq_next_o`` of ``eel_ctl`` shows the request of
+  the next cycle and IE is set. Its write pass would otherwise take the own
+  turn that the entry micro-op needs (Interrupts and debug access).
+  ``irq_next_o`` is formed from IRQ_RAW, IRQ_ENABLE and IRQ_CFG through an OR
+  of the routed lines, so it adds that OR and one gate of the memop hold to
+  the S path.
+* In dynamic mode, a memop first pass of the thread whose turn follows the
+  reserved thread's turn is held while the reserved thread has a request that
+  it can take and its entry micro-op has not yet issued. The turn is then left
+  to the reserved micro-op, and another thread can take it if the micro-op is
+  not due. The hold ends when the micro-op issues, which depends only on
+  packets of the reserved thread, so it never waits on the held thread and
+  cannot deadlock with the memop starvation hold.
 
 Thread states are HALTED, RUNNING, WAITING and PARKED. ``wdec_q_o.park`` parks
 the thread in W+1, and its wake, recorded for that packet from the cycle its
@@ -853,11 +868,21 @@ write micro-op is not counted in ISSUED, and a cycle in which it issues is not
 counted in EMPTY.
 
 To bound starvation, a new memop first pass is held while another thread has
-been woken and has not re-issued its parked packet. The hold rests on these
-rules, each found necessary by the protocol model (``doc/models.rst``):
+been woken and has not re-issued its parked packet. In interleaved mode only a
+thread woken by an unlock counts, so a thread parked on an L2 miss or any other
+retry costs no other thread a turn. The hold rests on these rules, each found
+necessary by the protocol model (``doc/models.rst``):
 
 * A thread counts as woken while a wake is recorded for its packet in E3, W or
   W+1, before the park is seen, and after that until it re-issues or commits.
+* A thread counts as woken by an unlock if its wake arrives while a write
+  micro-op of another thread is in E3, two to four cycles after the thread's
+  last requests left in E2. The memory sends the wake of a lock retry in the
+  cycle after the owner's write-unlock, and a lock-read taken one to three
+  cycles before the retried request has its write-unlock exactly then. Any
+  other wake that meets both conditions is counted as well, which can only
+  hold a first pass that did not need it. The scheduler sees no addresses, so
+  the held first pass can be to any bank.
 * A woken thread may always re-issue its own parked memop, even while another
   thread is woken, or two woken memop threads deadlock.
 * A thread issues no memop first pass in its first own turn after its own
@@ -877,17 +902,23 @@ each thread (``irq_req_o``, a valid bit and the line) in cycle 1. ``eel_sched``
 then holds the thread's issue and sends an entry micro-op
 (``ppkt_t.header.irq``, with the line in ``slot[0].word[4:0]``, which the R
 decoder places in ``uop[0].imm[4:0]``) down the pipe behind the thread's older
-packets. The micro-op takes a turn of any thread but the reserved one, and
-the reserved thread sends it only in its own turn or the turn after. The turn
-after is used only when the thread issued no packet of its own in its own turn
-(a write pass does not count). It waits while a memop first pass still owes
-its write micro-op, and while a wait of the thread is in flight. The reserved
-thread's micro-op is held by a wait only in the cycle in which the wait's
-decision is seen, and otherwise follows the wait down the pipe. A debug
-micro-op does not take the turn after the reserved thread's turn while the
-reserved micro-op is due, and waits for a later turn of its thread. A parked
-thread, or a woken thread whose replay has not issued, is abandoned with
-``abandon_o`` when the micro-op is sent.
+packets. The micro-op takes a turn of its own thread. In dynamic mode it can
+also take a turn whose owner leaves it unused, because the owner is not
+running, shows no head packet, is being halted or has an interrupt of its own,
+but never the reserved thread's turn. The reserved thread's micro-op can then
+take only the turn after its own, when its own packet of its own turn is not
+in R and that turn's owner leaves it unused or has its memop first pass held
+by the entry hold. These conditions come from registers, so the micro-op
+stays off the ready path. The micro-op waits while a memop first pass still
+owes its write micro-op, and while a wait of the thread is in flight. The
+reserved thread's micro-op is held by a wait only in the cycle in which the
+wait's decision is seen, and otherwise follows the wait down the pipe. A
+debug micro-op does not take the turn after the reserved thread's turn while
+the reserved micro-op is due, and waits for a later turn of its thread. A
+parked thread, or a woken thread whose replay has not issued, is abandoned
+with ``abandon_o`` when the micro-op is sent. ``EntryOwnTurn`` of
+``eel_sched_irq`` asserts that in interleaved mode every entry micro-op takes
+a turn of its own thread.
 
 ``eel_flow`` takes the entry when the micro-op reaches W, unless STATUS.IE is
 clear by then, and writes the trace record of the interrupt in that W slot.
@@ -918,13 +949,15 @@ The ``exc`` removes a handler packet already issued from the vector buffer,
 and fetch is redirected to the thread's PC, the packet after the one that
 cleared IE. The line stays pending and is taken once IE is set again.
 
-A non-reserved thread's micro-op is selected in the first cycle in which the
-thread's issue is held (cycle 2 of the table below), unless that cycle is the
-reserved thread's own turn or a write micro-op's turn, which delays it by one
-cycle. A directed test therefore lets the thread, with IE set, issue the tfrcr
-to STATUS in one of the five cycles before its issue is held, for example by
-raising the line in turn at each offset from three cycles before to one cycle
-after the cycle in which the tfrcr packet is selected.
+In interleaved mode a non-reserved thread's micro-op is selected in the
+thread's first own turn at or after the cycle in which its issue is held
+(cycle 2 of the table below), and in dynamic mode possibly earlier in a turn
+that another thread leaves unused. A tfrcr to STATUS issued in the thread's
+last own turn before its issue is held is therefore still in flight when the
+micro-op is selected. A directed test lets the thread, with IE set, issue the
+tfrcr in its last own turn up to cycle 1, for example by raising the line in
+turn at each offset from three cycles before to one cycle after the cycle in
+which the tfrcr packet is selected.
 
 ``eel_fetch`` keeps the reserved thread's packet at EVB + 0x60 decoded in a
 one-entry vector buffer. The line is requested ahead of every thread, decoded
@@ -968,34 +1001,36 @@ is ready, without a second micro-op.
    * - 0
      - Line sampled into IRQ_RAW
    * - 1
-     - Request routed and registered
+     - Request routed and registered. It is shown on ``irq_next_o``, and a
+       memop first pass of the own turn is held.
    * - 2
-     - Issue stops, and the next thread's memop first passes are held
-   * - p or p+1
-     - Entry micro-op sent
+     - Issue stops
+   * - p or p+4
+     - Entry micro-op sent in the own turn
    * - p+1 at the latest
      - Last older packet passes W
    * - p+2 at the latest
      - Its registered decision is seen
-   * - p+4
+   * - p+4 or p+8
      - Handler packet issues from the vector buffer
 
 Here p is the thread's first own turn at or after cycle 2, so p is 2 to 5 and
-the handler issues 6 to 9 cycles after the line. The last older packet was
-issued in the own turn p-4, no later than cycle 1, so it passes W at p+1 and
-its decision is seen at p+2, before the next own turn. A packet that parks
-there takes the entry in its own W, and the handler packet issues at p+4
-without a micro-op.
+the handler issues 6 to 9 cycles after the line when the micro-op takes turn
+p. The last older packet was issued in the own turn p-4, no later than cycle
+1, so it passes W at p+1 and its decision is seen at p+2, before the next own
+turn. A packet that parks there takes the entry in its own W, and the handler
+packet issues at p+4 without a micro-op.
 
 Turn p can be lost only to the thread's own write pass, from a first pass at
-p-4. Turn p+1 can be lost only to the write pass of the next thread, from a
-first pass in that thread's turn p-3, because a write pass lands in the turn
-of its own thread. The hold stops that first pass from cycle 2 on, so both
-turns are lost only when p-3 is cycle 0 or 1. The micro-op is then sent at
-p+4, the handler packet issues at p+8, and the worst case is p = 4. Threads 0
-and 1 are shown with thread 0 reserved. The mode does not change the case,
-because the reserved thread, memop first passes and write passes all use only
-their own turns.
+p-4, because no other thread's micro-op or write pass takes an own turn. The
+micro-op then takes turn p+4, which nothing can take, because the thread has
+issued nothing since cycle 2, and the handler packet issues at p+8. The first
+pass of p = 5 would be issued in cycle 1, which the hold of that cycle
+prevents, so the handler issues at p+8 only for p of 2 to 4, and the worst
+case is p = 4. Threads 0 and 1 are shown with thread 0 reserved. The mode does
+not change the case, because the reserved thread, its micro-op and its write
+passes use only its own turns in both modes, and in dynamic mode the turn
+after p is taken only if its owner leaves it unused.
 
 .. list-table::
    :header-rows: 1
@@ -1007,17 +1042,17 @@ their own turns.
      - Line rises. A memop first pass issues in the own turn.
      -
    * - 1
-     - Request routed
-     - A memop first pass issues before the request is seen
+     -
+     - Own packet issues
    * - 2
-     - Issue stops
-     - Later memop first passes are held
+     - Request seen, issue stops
+     -
    * - 4
-     - Own write pass takes the own turn
+     - Own write pass takes the own turn (p)
      -
    * - 5
-     - First pass passes W. The micro-op is due, but the turn is taken.
-     - Write pass takes the own turn
+     - First pass passes W
+     - Own packet issues
    * - 6
      - Decision on the first pass seen
      -
@@ -1026,15 +1061,18 @@ their own turns.
      -
    * - 9
      -
-     - Hold released, turn free
+     - Own packet issues
    * - 12
      - Handler packet issues with the micro-op in E3
      -
 
 The worst case is therefore 12 cycles, which meets the 12-cycle target with no
-margin. Without the hold, a first pass of thread 1 at cycle 2 (p = 5) would
-move the handler to cycle 13. ``IrqLatency`` in ``eel_sched`` checks the
-12-cycle bound from the arrival of the request in cycle 2.
+margin. Without the hold of cycle 1, a first pass in that cycle would give
+p = 5 and move the handler to cycle 13. The hold costs the reserved thread an
+own turn only when its own interrupt is due, and the micro-op takes no turn of
+another thread, so a ready thread in interleaved mode loses no turn to the
+entry. ``IrqLatency`` in ``eel_sched`` checks the 12-cycle bound from the
+arrival of the request in cycle 2.
 
 A request can go away while its micro-op is in flight, and an older packet
 that parks then removes the micro-op without an entry. The line is owed no
@@ -1058,12 +1096,11 @@ to the thread state as the committed wait, and the thread becomes WAITING.
 
 A wait in a packet with a memop ends at the W of the write micro-op. With the
 packet issued at p-4, the write micro-op takes turn p and passes W at p+5, and
-the entry micro-op follows it at p+1. The handler packet can issue only after
-the wait's decision at p+6, so the micro-op takes the entry in its W at p+6
-without a handler packet, and the handler packet issues from the buffer at
-p+8. For p = 5, a packet of a memop and a wait issued in the cycle after the
-line rises, this is cycle 13. It misses the bound by one cycle and is listed
-as a known issue.
+the entry micro-op follows it in turn p+4. The wait's decision at p+6 finds
+the micro-op in E1, and the handler packet issues from the buffer at p+8, as
+for any first pass at p-4. A packet of a memop and a wait in the cycle after
+the line rises, which would give p = 5 and cycle 13, is held by the hold of
+that cycle.
 
 A taken branch of the reserved thread issued before cycle 2 redirects fetch
 from E1, and its redirect is seen in its E2. The redirect port of
@@ -1074,10 +1111,11 @@ is free.
 
 The micro-op never follows an own packet of the reserved thread by one
 cycle. This is asserted by ``ResvEntryNotBehindOwn`` of ``eel_sched_irq``
-and in the reservation proof. The turn after p is used only when turn p
-issued no own packet, so the youngest older packet that can redirect was
-issued at p-4 or earlier and reaches E1 at p-2 or earlier. If its redirect
-takes the port, it is seen at p-1 at the latest, before the micro-op is sent.
+and in the reservation proof. The micro-op takes turn p, or in dynamic mode
+the turn after p only when turn p issued no own packet, so the youngest older
+packet that can redirect was issued at p-4 or earlier and reaches E1 at p-2
+or earlier. If its redirect takes the port, it is seen at p-1 at the latest,
+before the micro-op is sent.
 If it loses the port at p-2 and p-1, for example to the parks of two other
 threads in W, it is still owed when the micro-op is sent at p. It must then
 neither remove the micro-op nor reach the handler packet, which is a younger

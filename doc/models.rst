@@ -61,7 +61,12 @@ the W decision and the registered park of the next cycle, and the other
 thread can act between them. A wake that arrives between the requests and the
 registered park is recorded for the packet. The hold counts a thread as woken
 from the step its wake is recorded, whether the packet is still waiting for
-its answers, has been decided in W or is parked.
+its answers, has been decided in W or is parked. This is the hold of dynamic
+mode. In interleaved mode the RTL counts only a thread woken by an unlock,
+which the model does not separate. The starvation bound is not changed by
+it, because a thread that meets a lock is woken by the unlock, and from then
+until it re-issues it holds the new first passes of the other threads as in
+the model.
 
 The model checks:
 
@@ -103,8 +108,9 @@ fetches the interrupted packet again.
 
 From the request until the micro-op is sent, the memop first passes of the
 thread after the reserved one in turn order are held (the entry hold,
-``ENTRY_HOLD``). The entry hold also applies to the woken re-issue of a
-parked first pass, which the memop hold exempts.
+``ENTRY_HOLD``). The RTL applies this hold in dynamic mode only, and the model
+has no modes. The entry hold also applies to the woken re-issue of a parked
+first pass, which the memop hold exempts.
 
 The entry hold is placed in the protocol model because it is a hold on memop
 first passes between threads, next to the memop hold, and only the protocol
@@ -113,12 +119,13 @@ has one core thread and no turns. The protocol model checks that the hold
 always ends, that it cannot deadlock with the memop hold, and that the memory
 rules and the starvation bound still hold when an entry abandons a packet.
 
-The hold exists to keep the turn after the reserved thread's turn free of a
-write pass of the next thread, so that the handler issues within 12 cycles of
-the line. Neither model has turns or a cycle count, so neither can show that
-failure. With the hold off, ``protocol_no_entry_hold`` reaches the same states
-as ``protocol_reserved`` and finds no error, because every order of steps that
-the hold forbids is also reached by raising the request after the first pass.
+The hold leaves the turn after the reserved thread's turn to the reserved
+micro-op in dynamic mode, which can shorten the entry. The 12-cycle bound does
+not rest on it (microarchitecture document, Interrupts and debug access), and
+neither model has turns or a cycle count. With the hold off,
+``protocol_no_entry_hold`` reaches the same states as ``protocol_reserved`` and
+finds no error, because every order of steps that the hold forbids is also
+reached by raising the request after the first pass.
 A property stating that no first pass of the next thread issues while the
 micro-op is due would only restate the rule, so none was added. The 12-cycle
 bound is asserted by ``IrqLatency`` of ``eel_sched`` (microarchitecture

@@ -186,8 +186,8 @@ unit, which the layout item below does not meet.
   gate-level run does not repeat the retries of the RTL run with the same seed.
 - The protocol and replay models leave out parts of the design, which
   `doc/models.rst` lists. Neither model has cycles or turns, so the entry hold
-  is modelled but the 12-cycle latency it protects is not, and the run with the
-  hold off gives no error. That bound is checked by `IrqLatency` in
+  of dynamic mode is modelled but the 12-cycle latency is not, and the run
+  with the hold off gives no error. That bound is checked by `IrqLatency` in
   `eel_sched` in every simulation.
 
 ## Layout
