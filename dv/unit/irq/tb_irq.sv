@@ -264,9 +264,10 @@ module tb_irq
                     !u_core.u_sched.irq_live[0];
           irq[line_of[i]] <= 1'b1;
           raised[i]++;
+          // the line is first high in the next cycle, from which the bound counts
           if (measure) begin
             lat_open  = 1;
-            lat_start = cycle;
+            lat_start = cycle + 1;
           end
         end
       end
@@ -282,7 +283,7 @@ module tb_irq
       if (latency > lat_max) lat_max = latency;
       if (latency > LatencyTarget) fail($sformatf("interrupt latency %0d cycles", latency));
     end
-    if (lat_open && cycle - lat_start > 60) begin
+    if (lat_open && cycle > lat_start + 60) begin
       fail("handler never issued");
       lat_open = 0;
     end
