@@ -203,7 +203,7 @@ their RTL was written. Rows 17 to 21 are the faults found.
      - high
      - The hold counts a thread as woken from the cycle its wake is recorded
        for a packet in E3 or W. In interleaved mode it counts only a thread
-       woken by an unlock.
+       whose parked access met another thread's lock.
      - ``c_memop_two_loops`` in both modes with a bound per iteration, and the
        protocol model runs ``protocol`` and ``protocol_hold_registered``
    * - 19

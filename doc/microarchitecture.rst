@@ -194,8 +194,8 @@ In interleaved mode a thread that is ready issues in every own turn. Only its
 own state and the answers to its own accesses can cost it a turn, such as a
 hazard, a wait, its write pass, the own turn after its write pass for a memop
 first pass, a park or its own interrupt. The one exception is the memop
-starvation hold of a thread woken by an unlock (Memops), which the starvation
-bound needs.
+starvation hold of a woken thread whose access met another thread's lock
+(Memops), which the starvation bound needs.
 ``TurnOwnerIssues`` of ``eel_sched`` asserts the rule in every simulation.
 
 Two memop holds serve the reserved thread's interrupt entry (``entry_hold``
@@ -869,20 +869,22 @@ counted in EMPTY.
 
 To bound starvation, a new memop first pass is held while another thread has
 been woken and has not re-issued its parked packet. In interleaved mode only a
-thread woken by an unlock counts, so a thread parked on an L2 miss or any other
-retry costs no other thread a turn. The hold rests on these rules, each found
-necessary by the protocol model (``doc/models.rst``):
+woken thread whose parked access shares a bank with another thread's lock
+counts, so a thread parked on an L2 miss or on a bank of its own costs no
+other thread a turn. The hold rests on these rules, each found necessary by
+the protocol model (``doc/models.rst``):
 
 * A thread counts as woken while a wake is recorded for its packet in E3, W or
   W+1, before the park is seen, and after that until it re-issues or commits.
-* A thread counts as woken by an unlock if its wake arrives while a write
-  micro-op of another thread is in E3, two to four cycles after the thread's
-  last requests left in E2. The memory sends the wake of a lock retry in the
-  cycle after the owner's write-unlock, and a lock-read taken one to three
-  cycles before the retried request has its write-unlock exactly then. Any
-  other wake that meets both conditions is counted as well, which can only
-  hold a first pass that did not need it. The scheduler sees no addresses, so
-  the held first pass can be to any bank.
+* A thread's access meets a lock when one of its TCM requests touches the
+  bank of a lock-read that another thread sent in one of the three cycles
+  before, because the lock is held until the write-unlock four cycles after
+  the lock-read. ``eel_sched`` compares the banks of the data requests
+  (``dmem_req_o`` of the core) in E2 and keeps the result of each thread's
+  last requests, which for a woken thread are those of its parked packet. A
+  lock-read that was itself retried still counts, which can only hold a first
+  pass that did not need it. The bank of a held first pass is not known in S,
+  so a first pass to any bank is held.
 * A woken thread may always re-issue its own parked memop, even while another
   thread is woken, or two woken memop threads deadlock.
 * A thread issues no memop first pass in its first own turn after its own

@@ -62,11 +62,11 @@ thread can act between them. A wake that arrives between the requests and the
 registered park is recorded for the packet. The hold counts a thread as woken
 from the step its wake is recorded, whether the packet is still waiting for
 its answers, has been decided in W or is parked. This is the hold of dynamic
-mode. In interleaved mode the RTL counts only a thread woken by an unlock,
-which the model does not separate. The starvation bound is not changed by
-it, because a thread that meets a lock is woken by the unlock, and from then
-until it re-issues it holds the new first passes of the other threads as in
-the model.
+mode. In interleaved mode the RTL counts only a woken thread whose parked
+access met another thread's lock, which the model does not separate. The
+starvation bound is not changed by it, because a thread that meets a lock is
+counted from its wake until it re-issues, and holds the new first passes of
+the other threads as in the model.
 
 The model checks:
 

@@ -144,6 +144,7 @@ module eel_core
     .redirect_i(redirect),
     .wdec_i(wdec_q),
     .wake_i(dmem_wake_i),
+    .dmem_req_i(dmem_req_o),
     .run_ctl_i(run_ctl),
     .sched_cfg_i(sched_cfg),
     .state_o(thread_state),

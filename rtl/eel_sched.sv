@@ -22,6 +22,10 @@ module eel_sched
   input wdec_t                      wdec_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic      [MaxThreads-1:0] wake_i,
+  // only the valid, size, lock, tid and address fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input dmem_req_t [NumPorts-1:0]   dmem_req_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   input  run_ctl_t                       run_ctl_i,
   input  sched_cfg_t                     sched_cfg_i,
@@ -89,9 +93,15 @@ module eel_sched
   thread_vec_t                    entry_wait_d;
   thread_vec_t                    write_due;
   thread_vec_t                    woken;
-  thread_vec_t                    lock_woken_q;
-  thread_vec_t                    lock_woken_d;
-  logic          [MaxThreads-1:0][2:0] e2_age_q;
+  thread_vec_t                    shared_q;
+  thread_vec_t                    shared;
+  thread_vec_t                    sent;
+  logic          [2:0]            lock_valid_q;
+  tid_t          [2:0]            lock_tid_q;
+  logic          [2:0][2:0]       lock_bank_q;
+  logic                           lock_now;
+  tid_t                           lock_now_tid;
+  logic          [2:0]            lock_now_bank;
   thread_vec_t                    head_memop;
   thread_vec_t                    hold;
   thread_vec_t                    head_cr_rd;
@@ -268,32 +278,61 @@ module eel_sched
     end
   end
 
-  // woken by an unlock
-  // The memory wakes a thread that met another thread's lock in the cycle
-  // after the owner's write-unlock, so with the owner's write micro-op in E3,
-  // two to four cycles after the woken thread's requests left in E2. Any
-  // other wake seen at that moment is taken for an unlock wake as well, which
-  // only holds a memop first pass that did not need it.
+  // accesses that met another thread's lock
+  // A lock-read holds its bank until the write-unlock four cycles later, so a
+  // TCM request of another thread in the three cycles between meets the lock
+  // if it touches that bank. The thread's last requests decide, which for a
+  // woken thread are those of its parked packet. A retried lock-read is
+  // still taken for a lock, which only holds a first pass that did not need
+  // it.
   always_comb begin
+    lock_now      = 1'b0;
+    lock_now_tid  = '0;
+    lock_now_bank = '0;
+    sent          = '0;
+    shared        = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      logic [2:0] first;
+      logic [2:0] last;
+      logic       tcm;
+
+      // an unaligned doubleword also touches the next bank
+      first = dmem_req_i[p].addr[5:3];
+      last  = first + 3'(dmem_req_i[p].size == SZ_D && dmem_req_i[p].addr[2:0] != '0);
+      tcm   = dmem_req_i[p].addr[31:18] == '0;
+      if (dmem_req_i[p].valid && dmem_req_i[p].lock) begin
+        lock_now      = 1'b1;
+        lock_now_tid  = dmem_req_i[p].tid;
+        lock_now_bank = first;
+      end
+      if (dmem_req_i[p].valid) begin
+        sent[dmem_req_i[p].tid] = 1'b1;
+        for (int k = 0; k < 3; k++) begin
+          if (tcm && lock_valid_q[k] && lock_tid_q[k] != dmem_req_i[p].tid &&
+              (lock_bank_q[k] == first || lock_bank_q[k] == last)) begin
+            shared[dmem_req_i[p].tid] = 1'b1;
+          end
+        end
+      end
+    end
     for (int t = 0; t < MaxThreads; t++) begin
-      lock_woken_d[t] = (lock_woken_q[t] && woken[t]) ||
-                        (wake_i[t] && e2_age_q[t] >= 3'd2 && e2_age_q[t] <= 3'd4 &&
-                         live[StE3] && mwr_q[StE3] && tid_q[StE3] != tid_t'(t));
-      head_memop[t]   = head_sum_i[t].has_memop;
+      head_memop[t] = head_sum_i[t].has_memop;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lock_woken_q <= '0;
-      e2_age_q     <= '1;
+      shared_q     <= '0;
+      lock_valid_q <= '0;
+      lock_tid_q   <= '0;
+      lock_bank_q  <= '0;
     end else begin
-      lock_woken_q <= lock_woken_d;
+      lock_valid_q <= {lock_valid_q[1:0], lock_now};
+      lock_tid_q   <= {lock_tid_q[1:0], lock_now_tid};
+      lock_bank_q  <= {lock_bank_q[1:0], lock_now_bank};
       for (int t = 0; t < MaxThreads; t++) begin
-        if (live[StE2] && tid_q[StE2] == tid_t'(t)) begin
-          e2_age_q[t] <= 3'd1;
-        end else if (e2_age_q[t] != 3'd7) begin
-          e2_age_q[t] <= e2_age_q[t] + 3'd1;
+        if (sent[t]) begin
+          shared_q[t] <= shared[t];
         end
       end
     end
@@ -345,7 +384,7 @@ module eel_sched
     .in_e2_i      (in_e2),
     .hold_i       (hold),
     .woken_i      (woken),
-    .lock_woken_i (lock_woken_q),
+    .shared_i     (shared_q),
     .replay_i     (replay),
     .entry_hold_i (entry_hold),
     .slot_taken_i (write_slot || op_slot),
@@ -860,21 +899,21 @@ module eel_sched
   // own turns in interleaved mode
   // An owner that nothing of its own holds issues in its turn. Of the holds on
   // a memop first pass only its own write pass, its own coming request and a
-  // thread woken by an unlock may cost it the turn.
+  // woken thread whose access met another thread's lock may cost it the turn.
   logic owner_free;
   logic owner_memop_held;
 
   always_comb begin
-    thread_vec_t unlocked;
+    thread_vec_t sharing;
     logic        reserved;
 
     reserved = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == turn;
-    unlocked = woken & lock_woken_q;
-    unlocked[turn] = 1'b0;
+    sharing  = woken & shared_q;
+    sharing[turn] = 1'b0;
     owner_memop_held = head_sum[turn].has_memop &&
                        ((reserved && irq_next_i[turn] && irq_ie_i[turn]) ||
                         (!reserved && (u_issue.after_write_q[turn] ||
-                                       (!replay[turn] && unlocked != '0))));
+                                       (!replay[turn] && sharing != '0))));
     owner_free = exists[turn] && head_valid[turn] && !hold[turn] && !u_issue.hazard[turn] &&
                  !owner_memop_held;
   end

@@ -20,7 +20,7 @@ module eel_sched_issue
   input logic [MaxThreads-1:0] in_e2_i,
   input logic [MaxThreads-1:0] hold_i,
   input logic [MaxThreads-1:0] woken_i,
-  input logic [MaxThreads-1:0] lock_woken_i,
+  input logic [MaxThreads-1:0] shared_i,
   input logic [MaxThreads-1:0] replay_i,
   input logic [MaxThreads-1:0] entry_hold_i,
   input logic                  slot_taken_i,
@@ -134,12 +134,13 @@ module eel_sched_issue
   // The replay of a woken thread is exempt, or two woken memop threads hold
   // each other for ever. The first own turn after a write pass is skipped so
   // that the unlock wake of the memory reaches the hold first. In interleaved
-  // mode only a thread woken by an unlock holds the others.
+  // mode only a woken thread whose access met another thread's lock holds the
+  // others.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
       thread_vec_t others;
 
-      others = sched_cfg_i.dynamic ? woken_i : woken_i & lock_woken_i;
+      others = sched_cfg_i.dynamic ? woken_i : woken_i & shared_i;
       others[t] = 1'b0;
       memop_head[t] = head_sum_i[t].has_memop;
       memop_hold[t] = memop_head[t] &&

@@ -29,6 +29,7 @@ module tb_sched
   redirect_t                      redirect;
   wdec_t                          wdec;
   logic          [MaxThreads-1:0] wake;
+  dmem_req_t     [NumPorts-1:0]   dmem_req;
   run_ctl_t                       run_ctl;
   sched_cfg_t                     sched_cfg;
   thread_state_e [MaxThreads-1:0] state;
@@ -59,6 +60,7 @@ module tb_sched
     .redirect_i      (redirect),
     .wdec_i          (wdec),
     .wake_i          (wake),
+    .dmem_req_i      (dmem_req),
     .run_ctl_i       (run_ctl),
     .sched_cfg_i     (sched_cfg),
     .state_o         (state),
@@ -100,8 +102,6 @@ module tb_sched
   bit            woken         [MaxThreads];
   bit            replay        [MaxThreads];
   bit            after_write   [MaxThreads];
-  bit            lock_woken    [MaxThreads];
-  int            e2_age        [MaxThreads];
   flight_t       flight        [$];
   bit            redirect_due  [MaxThreads];
   bit            head_gone     [MaxThreads];
@@ -121,7 +121,6 @@ module tb_sched
   int            memop_holds;
   int            early_wake_holds;
   int            after_write_holds;
-  int            unlock_holds;
   int            write_issues;
   int            write_removed;
   int            write_redirected;
@@ -372,12 +371,15 @@ module tb_sched
       wake[t] = chance(wake_pct) != 0;
     end
 
-    // interrupts are left to the interrupt testbench
+    // Data requests are left to the directed cases, so in interleaved mode no
+    // woken thread has met a lock and none holds a memop first pass.
+    // Interrupts are left to the interrupt testbench.
     // The vector buffer is offered at random, and with no interrupt taken it
     // must never be granted.
     irq_req   = '0;
     irq_next  = '0;
     irq_ie    = '0;
+    dmem_req  = '0;
     vec_ready = sched_cfg.resv_en && chance(50) != 0;
     vec_sum   = random_summary();
 
@@ -403,12 +405,6 @@ module tb_sched
       sched_cfg.resv_tid = tid_t'($urandom_range(NUM_THREADS - 1));
     end
   endtask
-
-  function automatic bit write_slot_e3_other(int t, bit kill_w[MaxThreads]);
-    int i;
-    i = in_stage(StE3);
-    return i >= 0 && flight[i].mwr && !kill_w[flight[i].tid] && flight[i].tid != tid_t'(t);
-  endfunction
 
   // one cycle of the reference, checked against the outputs
   task automatic step_model();
@@ -506,14 +502,13 @@ module tb_sched
         other_woken  = 0;
         other_replay = 0;
         for (int u = 0; u < MaxThreads; u++) begin
-          if (u != t && woken_hold[u] && (sched_cfg.dynamic || lock_woken[u])) other_woken = 1;
+          if (u != t && woken_hold[u] && sched_cfg.dynamic) other_woken = 1;
           if (u != t && (replay[u] || (model_state[u] == TS_PARKED && woken[u]))) other_replay = 1;
         end
         if ((!replay[t] && other_woken) || after_write[t]) begin
           if (!hold) begin
             memop_holds++;
             if (after_write[t]) after_write_holds++;
-            else if (!sched_cfg.dynamic) unlock_holds++;
             else if (!other_replay) early_wake_holds++;
           end
           hold = 1;
@@ -750,18 +745,6 @@ module tb_sched
       if (flight[i].removed >= 0 && flight[i].removed <= cycle + 1) flight.delete(i);
     end
 
-    // woken by an unlock: a wake two to four cycles after the thread's last
-    // E2, with a write micro-op of another thread in E3
-    for (int t = 0; t < MaxThreads; t++) begin
-      bit unlock_wake;
-      int i;
-      unlock_wake = wake[t] && e2_age[t] >= 2 && e2_age[t] <= 4 && write_slot_e3_other(t, kill_w);
-      lock_woken[t] = (lock_woken[t] && woken_hold[t]) || unlock_wake;
-      i = in_stage(StE2);
-      if (i >= 0 && flight[i].tid == tid_t'(t) && !kill_w[t]) e2_age[t] = 1;
-      else if (e2_age[t] < 7) e2_age[t]++;
-    end
-
     turn = turn + 1'b1;
     cycle++;
   endtask
@@ -799,6 +782,7 @@ module tb_sched
     irq_req    = '0;
     irq_next   = '0;
     irq_ie     = '0;
+    dmem_req   = '0;
     dbg        = '0;
     run_ctl    = '0;
     sched_cfg  = '0;
@@ -941,6 +925,29 @@ module tb_sched
         end
       end
 
+      // Data requests of the packet in E2. The memops of thread 0 lock bank 0,
+      // thread 1 reads bank 0 in case 4, the L2 in case 3 and bank 2 otherwise.
+      dmem_req = '0;
+      if (u_dut.valid_q[StE2] &&
+          !(wdec.valid && !wdec.commit && wdec.tid == u_dut.tid_q[StE2])) begin
+        tid_t t_e2;
+        t_e2                 = u_dut.tid_q[StE2];
+        dmem_req[0].valid    = 1'b1;
+        dmem_req[0].tid      = t_e2;
+        dmem_req[0].size     = SZ_W;
+        dmem_req[0].addr     = t_e2 == '0 ? 32'h4008 : kind == 4 ? 32'h4040 :
+                               kind == 3 ? 32'h1000_0000 + 32'(64 * n) : 32'h4410;
+        if (u_dut.first_q[StE2]) begin
+          dmem_req[0].lock = 1'b1;
+          dmem_req[0].addr = 32'h4000;
+        end
+        if (u_dut.mwr_q[StE2]) begin
+          dmem_req[0].we     = 1'b1;
+          dmem_req[0].unlock = 1'b1;
+          dmem_req[0].addr   = 32'h4000;
+        end
+      end
+
       #1;
       turn_now = tid_t'(n % 4);
       if (u_dut.turn !== turn_now) fail($sformatf("directed case %0d turn out of step", kind));
@@ -957,7 +964,7 @@ module tb_sched
         unlock_hold = kind == 4 && head_sum[watched].has_memop && woken_from >= 0;
         turn_checked[kind]++;
         if (unlock_hold) begin
-          if (grant.head[watched]) fail("memop first pass issued past a thread woken by an unlock");
+          if (grant.head[watched]) fail("memop first pass issued past a thread retried on its lock");
           unlock_held++;
         end else if (!grant.head[watched]) begin
           turn_lost[kind]++;
@@ -1077,6 +1084,7 @@ module tb_sched
     irq_req    = '0;
     irq_next   = '0;
     irq_ie     = '0;
+    dmem_req   = '0;
     dbg        = '0;
     vec_ready  = 1'b0;
     run_ctl    = '0;
@@ -1099,8 +1107,6 @@ module tb_sched
       woken[t]        = 0;
       replay[t]       = 0;
       after_write[t]  = 0;
-      lock_woken[t]   = 0;
-      e2_age[t]       = 7;
       redirect_due[t] = 0;
       head_gone[t]    = 0;
       issued[t]       = 0;
@@ -1121,8 +1127,8 @@ module tb_sched
     for (int t = 0; t < NUM_THREADS; t++) $display("  issued[%0d] %0d", t, issued[t]);
     $display("  steals %0d parks %0d abandons %0d waits %0d steps %0d", steals, parks, abandons,
              waits, steps_done);
-    $display("  hazard stalls %0d memop holds %0d (early wake %0d, after write %0d, unlock %0d)",
-             hazard_stalls, memop_holds, early_wake_holds, after_write_holds, unlock_holds);
+    $display("  hazard stalls %0d memop holds %0d (early wake %0d, after write %0d)", hazard_stalls,
+             memop_holds, early_wake_holds, after_write_holds);
     $display("  write micro-ops %0d, removed %0d, kept through a redirect %0d", write_issues,
              write_removed, write_redirected);
     $display("  lock-reads removed in E2 %0d, issues removed in R after their decision cycle %0d",
