@@ -203,8 +203,11 @@ of ``eel_sched_irq``):
 
 * The reserved thread holds its own memop first pass in the cycle before its
   request arrives, while ``irq_next_o`` of ``eel_ctl`` shows the request of
-  the next cycle and IE is set. Its write pass would otherwise take the own
-  turn that the entry micro-op needs (Interrupts and debug access).
+  the next cycle, IE is set and no request or entry micro-op of the thread is
+  pending. Its write pass would otherwise take the own turn that the entry
+  micro-op needs (Interrupts and debug access). A handler packet of the
+  vector buffer that holds a memop is therefore not held, although the line
+  is still high and IE still set when it issues.
   ``irq_next_o`` is formed from IRQ_RAW, IRQ_ENABLE and IRQ_CFG through an OR
   of the routed lines, so it adds that OR and one gate of the memop hold to
   the S path.

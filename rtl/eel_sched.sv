@@ -911,7 +911,8 @@ module eel_sched
     sharing  = woken & shared_q;
     sharing[turn] = 1'b0;
     owner_memop_held = head_sum[turn].has_memop &&
-                       ((reserved && irq_next_i[turn] && irq_ie_i[turn]) ||
+                       ((reserved && irq_next_i[turn] && irq_ie_i[turn] &&
+                         !irq_req_i[turn].valid && !irq_live[turn]) ||
                         (!reserved && (u_issue.after_write_q[turn] ||
                                        (!replay[turn] && sharing != '0))));
     owner_free = exists[turn] && head_valid[turn] && !hold[turn] && !u_issue.hazard[turn] &&

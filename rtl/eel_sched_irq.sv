@@ -194,6 +194,8 @@ module eel_sched_irq
   // so that its turn is left to the reserved micro-op. The reserved thread
   // holds its own first pass in the cycle before its request arrives,
   // because its write pass would take the own turn that the micro-op needs.
+  // A handler packet of the vector buffer is not held, though the line can
+  // still be high and IE still set when it issues.
   always_comb begin
     tid_t resv;
     tid_t next;
@@ -204,7 +206,8 @@ module eel_sched_irq
     next_hold[next] = sched_cfg_i.dynamic && sched_cfg_i.resv_en && irq_pend[resv] &&
                       !irq_live[resv];
     entry_hold_o = next_hold;
-    entry_hold_o[resv] = sched_cfg_i.resv_en && irq_next_i[resv] && irq_ie_i[resv];
+    entry_hold_o[resv] = sched_cfg_i.resv_en && irq_next_i[resv] && irq_ie_i[resv] &&
+                         !irq_req_i[resv].valid && !irq_live[resv];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

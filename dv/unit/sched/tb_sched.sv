@@ -952,7 +952,8 @@ module tb_sched
       turn_now = tid_t'(n % 4);
       if (u_dut.turn !== turn_now) fail($sformatf("directed case %0d turn out of step", kind));
 
-      if (kind == 1 && turn_now == '0 && irq_next[0] && head_sum[0].has_memop) begin
+      if (kind == 1 && turn_now == '0 && irq_next[0] && !irq_req[0].valid &&
+          head_sum[0].has_memop) begin
         if (grant.head[0]) fail("reserved memop first pass issued before its request");
         early_held++;
       end
