@@ -52,7 +52,7 @@ thread's interrupt-vector packet or a micro-op into its R register.
 | ALU32 in every slot; SIMD, multiplies, dot product, sliding-window FIR, complex multiply, LMS multiply-accumulate, SAD, ACS with HIST in X0 and X1 | `eel_xu`, `eel_alu32` | `alu32`, `xu`, `c_acs_x0`, the six kernels `k_*` |
 | Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*`, `c_fault_entry_clear`, `c_replay_other_thread` |
 | Conditions and one-level `.new` predicates, branches, compare-and-jump, two loop levels, precise exceptions, trap and rte, wait, commit trace (with `TRACE` set) | `eel_flow` | `pred_new`, `c_new_disabled_producer`, `c_pred_new_disabled`, `flow`, `c_loop_end_branch`, `trap`, `misalign`, `data_error`, `c_error_beats_retry` |
-| Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel`, `i_irq_wake_pulse`, `i_irq_dropped_line_park`, `i_irq_wait_line_drop`, `i_irq_wait_rise_held`, `i_irq_wait_rise_drop` and `i_irq_wait_rise_short` included, `i_irq_wait_memop` a known issue), `i_grant_vector_evb`, `i_grant_vector_axi`, `i_grant_vector_writepass`, `i_grant_vector_loop`, `i_grant_entry_memop`, `i_grant_vector_memop`, `i_irq_register_jump`, `i_irq_branch_parks`, `i_irq_park_sweep`, `i_irq_branch_doomed`, `i_irq_redirect_sweep`, `i_irq_redirect_spacing`, `a_irq_route`, `a_irq_route_busy` |
+| Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel`, `i_irq_wake_pulse`, `i_irq_dropped_line_park`, `i_irq_wait_line_drop`, `i_irq_wait_rise_held`, `i_irq_wait_rise_drop`, `i_irq_wait_rise_short` and `i_irq_wait_memop` included), `i_grant_vector_evb`, `i_grant_vector_axi`, `i_grant_vector_writepass`, `i_grant_vector_loop`, `i_grant_entry_memop`, `i_grant_vector_memop`, `i_irq_register_jump`, `i_irq_branch_parks`, `i_irq_park_sweep`, `i_irq_branch_doomed`, `i_irq_redirect_sweep`, `i_irq_redirect_spacing`, `a_irq_route`, `a_irq_route_busy` |
 | AXI4-Lite control port: thread start, halt, resume, step, debug window, performance counters, one read and one write at a time | `eel_ctl` | `a_step`, `a_resume`, `a_debug_regs`, `a_debug_sched`, `a_grant_debug_memop`, `a_perf_clear`, `d_dbg_redir_halt`, `d_dbg_redir_step`, `d_dbg_redir_resv_irq`, `d_dbg_halt_access`, `d_dbg_halt_access_owed`, `d_dbg_halt_access_resv`, the window accesses right behind a start or step in the `eel_ctl` unit testbench, halt and mode-change runs, second-transfer runs of the `a_` cases, error responses and every performance counter in every run |
 
 Every program of `dv/tests/cases` and every random program runs in
@@ -78,7 +78,7 @@ sources where that document gives earlier ones.
 | Target | Measured | Measured by |
 |---|---|---|
 | Issue bound: a ready, reserved thread issues at least once every four cycles in both modes, under random load and retries from the other threads, proved and measured (*Requirements*, Targets) | 4 cycles in both modes (`m_resv`, 644 intervals in each mode); proved by `sched_resv` | `make measure`, `make formal` (`doc/formal.rst`) |
-| Interrupt latency: at most 12 cycles from the assertion of a reserved thread's line to its first handler packet issuing, worst case over random traffic (*Requirements*, Targets) | 9 cycles, the worst of 36 interrupts (18 in each mode, `i_irq_latency`). The worst case worked out in `doc/microarchitecture.rst` (Interrupts and debug access) is 12 cycles in both modes, and `IrqLatency` checks it in every run. Not met by one cycle when the reserved thread issues a packet of a memop and a `wait` in the cycle after its line rises (`i_irq_wait_memop`, known issues) | `make measure` |
+| Interrupt latency: at most 12 cycles from the assertion of a reserved thread's line to its first handler packet issuing, worst case over random traffic (*Requirements*, Targets) | 12 cycles, the worst of 36 interrupts (18 in each mode, `i_irq_latency`, mean 7.8 in interleaved and 7.2 in dynamic mode). The worst case worked out in `doc/microarchitecture.rst` (Interrupts and debug access) is 12 cycles in both modes, and `IrqLatency` checks it in every run | `make measure` |
 | MAC utilization: four threads running a 16-bit FIR with TCM hits sustain at least 90% of eight MACs per cycle (*Requirements*, Targets) | 93.7% (`k_fir`, 32 taps and 256 outputs per thread, interleaved), with no bank-conflict retry | `make measure` |
 | Dynamic-mode speedup: one thread running dependent ALU-only packets reaches at least 1.8 times its interleaved packet rate (*Requirements*, Targets) | 2.00 (`m_dyn_chain`) | `make measure` |
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make measure` |
@@ -122,16 +122,6 @@ unit, which the layout item below does not meet.
   only, and `eel_fetch` was laid out with a budget table in which one bit of
   the R packet was constant and another live the other way round. Its routed
   database, timed again with the corrected delays, gives the same figures.
-- The interrupt latency bound is missed by one cycle when the reserved
-  thread issues a packet that holds a memop and a `wait` in the cycle after
-  its line rises (`i_irq_wait_memop`, `dv/tests/known_issues.txt`). The wait
-  of a memop packet ends at the W of its write micro-op, and the thread
-  issues nothing after a wait until its decision is seen, so the handler
-  packet issues 13 cycles after the rise and `IrqLatency` stops three of the
-  six runs. A plain `wait` in the same cycle is taken within the bound,
-  because the entry micro-op follows a wait in flight and finishes it. Meeting
-  the bound here needs the wait of a memop packet to end at its first pass.
-  No data is corrupted and nothing hangs.
 - Two units are over their cell budgets (`make synth`, `doc/synthesis.rst`).
   `eel_fetch` has 85.9k cells against 30k: its four thread front ends take
   about 12k each (six 128-bit lines, the loop start lines and 32-bit loop
