@@ -22,6 +22,10 @@ module eel_sched
   input wdec_t                      wdec_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic      [MaxThreads-1:0] wake_i,
+  // only the valid, size, lock, tid and address fields are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input dmem_req_t [NumPorts-1:0]   dmem_req_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   input  run_ctl_t                       run_ctl_i,
   input  sched_cfg_t                     sched_cfg_i,
@@ -34,6 +38,7 @@ module eel_sched
   output logic perf_empty_o,
 
   input  irq_req_t [MaxThreads-1:0] irq_req_i,
+  input  logic     [MaxThreads-1:0] irq_next_i,
   input  logic     [MaxThreads-1:0] irq_ie_i,
   output vec_issue_t                vec_issue_o,
   output irq_req_t [MaxThreads-1:0] irq_park_o,
@@ -88,6 +93,16 @@ module eel_sched
   thread_vec_t                    entry_wait_d;
   thread_vec_t                    write_due;
   thread_vec_t                    woken;
+  thread_vec_t                    shared_q;
+  thread_vec_t                    shared;
+  thread_vec_t                    sent;
+  logic          [2:0]            lock_valid_q;
+  tid_t          [2:0]            lock_tid_q;
+  logic          [2:0][2:0]       lock_bank_q;
+  logic                           lock_now;
+  tid_t                           lock_now_tid;
+  logic          [2:0]            lock_now_bank;
+  thread_vec_t                    head_memop;
   thread_vec_t                    hold;
   thread_vec_t                    head_cr_rd;
 
@@ -263,6 +278,66 @@ module eel_sched
     end
   end
 
+  // accesses that met another thread's lock
+  // A lock-read holds its bank until the write-unlock four cycles later, so a
+  // TCM request of another thread in the three cycles between meets the lock
+  // if it touches that bank. The thread's last requests decide, which for a
+  // woken thread are those of its parked packet. A retried lock-read is
+  // still taken for a lock, which only holds a first pass that did not need
+  // it.
+  always_comb begin
+    lock_now      = 1'b0;
+    lock_now_tid  = '0;
+    lock_now_bank = '0;
+    sent          = '0;
+    shared        = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      logic [2:0] first;
+      logic [2:0] last;
+      logic       tcm;
+
+      // an unaligned doubleword also touches the next bank
+      first = dmem_req_i[p].addr[5:3];
+      last  = first + 3'(dmem_req_i[p].size == SZ_D && dmem_req_i[p].addr[2:0] != '0);
+      tcm   = dmem_req_i[p].addr[31:18] == '0;
+      if (dmem_req_i[p].valid && dmem_req_i[p].lock) begin
+        lock_now      = 1'b1;
+        lock_now_tid  = dmem_req_i[p].tid;
+        lock_now_bank = first;
+      end
+      if (dmem_req_i[p].valid) begin
+        sent[dmem_req_i[p].tid] = 1'b1;
+        for (int k = 0; k < 3; k++) begin
+          if (tcm && lock_valid_q[k] && lock_tid_q[k] != dmem_req_i[p].tid &&
+              (lock_bank_q[k] == first || lock_bank_q[k] == last)) begin
+            shared[dmem_req_i[p].tid] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int t = 0; t < MaxThreads; t++) begin
+      head_memop[t] = head_sum_i[t].has_memop;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_q     <= '0;
+      lock_valid_q <= '0;
+      lock_tid_q   <= '0;
+      lock_bank_q  <= '0;
+    end else begin
+      lock_valid_q <= {lock_valid_q[1:0], lock_now};
+      lock_tid_q   <= {lock_tid_q[1:0], lock_now_tid};
+      lock_bank_q  <= {lock_bank_q[1:0], lock_now_bank};
+      for (int t = 0; t < MaxThreads; t++) begin
+        if (sent[t]) begin
+          shared_q[t] <= shared[t];
+        end
+      end
+    end
+  end
+
   // vector packet
   // The ready flag of eel_fetch is registered from the reservation of the
   // last cycle, so it is not used in the cycle after a reservation change.
@@ -309,6 +384,7 @@ module eel_sched
     .in_e2_i      (in_e2),
     .hold_i       (hold),
     .woken_i      (woken),
+    .shared_i     (shared_q),
     .replay_i     (replay),
     .entry_hold_i (entry_hold),
     .slot_taken_i (write_slot || op_slot),
@@ -352,6 +428,7 @@ module eel_sched
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .irq_req_i    (irq_req_i),
+    .irq_next_i   (irq_next_i),
     .irq_ie_i     (irq_ie_i),
     .dbg_i        (dbg_i),
     .vec_ready_i  (vec_ready),
@@ -361,6 +438,8 @@ module eel_sched
     .state_i      (state),
     .halt_i       (halt),
     .step_i       (step),
+    .head_valid_i (head_valid_i),
+    .head_memop_i (head_memop),
     .stage_valid_i(valid_q),
     .stage_tid_i  (tid_q),
     .stage_irq_i  (irq_st_q),
@@ -614,6 +693,7 @@ module eel_sched
                     !redirect_kill[resv] && !wdec_kill[resv] &&
                     !halt[resv] && !run_ctl_i.halt[resv] && !step[resv] &&
                     !wait_hold[resv] && !(irq_req_i[resv].valid && irq_ie_i[resv]) &&
+                    !(irq_next_i[resv] && irq_ie_i[resv] && head_sum[resv].has_memop) &&
                     !irq_live[resv];
 
     // an issue is judged in R, where write micro-ops count and entry micro-ops do not
@@ -815,6 +895,31 @@ module eel_sched
 
   `EEL_ASSERT(DebugOneInFlight, !grant_o.dbg || debug_q == '0)
   `EEL_ASSERT(DebugNotRemoved, !debug_lost)
+
+  // own turns in interleaved mode
+  // An owner that nothing of its own holds issues in its turn. Of the holds on
+  // a memop first pass only its own write pass, its own coming request and a
+  // woken thread whose access met another thread's lock may cost it the turn.
+  logic owner_free;
+  logic owner_memop_held;
+
+  always_comb begin
+    thread_vec_t sharing;
+    logic        reserved;
+
+    reserved = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == turn;
+    sharing  = woken & shared_q;
+    sharing[turn] = 1'b0;
+    owner_memop_held = head_sum[turn].has_memop &&
+                       ((reserved && irq_next_i[turn] && irq_ie_i[turn] &&
+                         !irq_req_i[turn].valid && !irq_live[turn]) ||
+                        (!reserved && (u_issue.after_write_q[turn] ||
+                                       (!replay[turn] && sharing != '0))));
+    owner_free = exists[turn] && head_valid[turn] && !hold[turn] && !u_issue.hazard[turn] &&
+                 !owner_memop_held;
+  end
+
+  `EEL_ASSERT(TurnOwnerIssues, sched_cfg_i.dynamic || !owner_free || (issue && sel_tid == turn))
 
   // stage control
   `EEL_ASSERT(IssueRunning, !issue || state[sel_tid] == TS_RUNNING)
