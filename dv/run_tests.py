@@ -122,6 +122,10 @@ MEASURE_CASES = tuple(MEASURE_RUNS)
 # measurements without a bound in the specification
 UNBOUNDED = ("fetch_fairness",)
 
+# own turns in interleaved mode, checked with turn_interval while every other thread is retried
+TURN_SEED = 35
+TURN_KEY_RE = re.compile(r"\s*\.config\s+turn_interval=(\S+)")
+
 # halt and restart, and mode and reservation changes, in mid-traffic
 CONTROL_RUNS = [
     Run(0, 41, 10, 10, 2, extra=("+ctl=halt",)),
@@ -347,7 +351,7 @@ def expected_words(config):
 CONFIG_KEYS = {"check", "seed", "mask_store", "mask_reg", "expect_word", "modes", "irq", "ctl",
                "debug", "debug_write", "expect_abandon", "issue_gap", "progress", "resv",
                "max_cycles", "vector", "step", "expect_wakes", "error_beats_retry",
-               "resume", "resv_interval", "perf_clear", "halt_mask"}
+               "resume", "resv_interval", "perf_clear", "halt_mask", "turn_interval"}
 
 
 def case_modes(config):
@@ -770,6 +774,91 @@ def reservation_problems(config, config_run, timed_log):
     return []
 
 
+# start address of every packet of the image that holds a memop
+def memop_packets(image):
+    words = [int(row, 16) for row in (image / "imem.hex").read_text().split()]
+    packets = set()
+    start = 0
+    memop = False
+    for index, word in enumerate(words):
+        if word >> 30 and (word >> 26) & 3 == 1 and (word >> 24) & 3 == 3:
+            memop = True
+        if word >> 30 in (0, 2):
+            if memop:
+                packets.add(4 * start)
+            start = index + 1
+            memop = False
+    return packets
+
+
+# Issue cycles of a thread from its records. A packet issues six cycles before its record, and
+# a memop packet's record waits for its write pass, which issues four cycles after the first
+# pass, so such a record stands for two issues. An exception record gives None, which splits
+# the intervals.
+def issue_cycles(own, memops):
+    issues = []
+    for cycle, pc, exc in own:
+        if exc:
+            issues.append(None)
+            continue
+        if pc in memops:
+            issues.append(cycle - ISSUE_TO_RECORD - MEMOP_RECORD_DELAY)
+        issues.append(cycle - ISSUE_TO_RECORD)
+    return issues
+
+
+# In interleaved mode a ready thread issues in each of its own turns, whatever the other threads
+# do. The check covers thread T from its first record at FIRST to its last record at LAST, in
+# runs of mode 0 without resets or control traffic in which T gets no injected retry or wake.
+# An interval is left out when it touches an exception record of T or when an answer other
+# than OK to T falls into it, because T's own accesses may cost it turns.
+def turn_problems(config, config_run, timed_log, image):
+    items = [item for item in config.get("turn_interval", "").split(",") if item.strip()]
+    if not items or config_run.mode != 0 or config_run.reset_at or config_run.extra:
+        return []
+    injected = config_run.dretry or config_run.iretry or config_run.swake
+    records, events = read_timed(timed_log)
+    memops = memop_packets(image)
+    problems = []
+    for item in items:
+        tid, first, last, bound = (parse_number(field) for field in item.split(":"))
+        if injected and config_run.inject_threads >> tid & 1:
+            continue
+        own = [(cycle, pc, exc) for cycle, thread, pc, exc in records if thread == tid]
+        starts = [index for index, (_, pc, exc) in enumerate(own) if pc == first and not exc]
+        ends = [index for index, (_, pc, exc) in enumerate(own) if pc == last and not exc]
+        if not starts or not ends or ends[-1] <= starts[0]:
+            problems.append(f"turn_interval: no records of T{tid} from {first:08x} to "
+                            f"{last:08x}")
+            continue
+        issues = issue_cycles(own[starts[0]:ends[-1] + 1], memops)
+        # an answer arrives in W, five cycles after the issue of its packet
+        answers = sorted(cycle - ISSUE_TO_RECORD + 1 for cycle, thread in events if thread == tid)
+        kept = []
+        excluded = 0
+        for start, end in zip(issues, issues[1:]):
+            if start is None or end is None:
+                continue
+            if any(start <= issue < end for issue in answers):
+                excluded += 1
+            else:
+                kept.append((start, end))
+        if not kept:
+            problems.append(f"turn_interval: no interval of T{tid} from {first:08x} to "
+                            f"{last:08x}")
+            continue
+        long = [(start, end) for start, end in kept if end - start > bound]
+        if long:
+            lost = sum((end - start - 1) // bound for start, end in long)
+            shown = ", ".join(f"{start}+{end - start}" for start, end in long[:12])
+            more = f" and {len(long) - 12} more" if len(long) > 12 else ""
+            problems.append(f"turn_interval: T{tid} went {max(end - start for start, end in long)} "
+                            f"cycles between issues, bound {bound}, in {len(long)} of "
+                            f"{len(kept)} intervals ({excluded} excluded), {lost} turns lost, "
+                            f"at issue cycle+interval {shown}{more}")
+    return problems
+
+
 # cycle checks that follow from the scheduling rules alone, so they are made only in runs
 # without injected retries, spurious wakes, resets or control traffic
 def timing_problems(config, config_run, timed_log):
@@ -1187,6 +1276,7 @@ def run_case(job, runs, tb_bin, iss_bin):
         if config.get("error_beats_retry"):
             problems += error_retry_problems(timed_log)
         problems += timing_problems(config, config_run, timed_log)
+        problems += turn_problems(config, config_run, timed_log, image)
         problems += park_problems(timed_log, text, "perf_clear" in config)
         control = config.get("ctl", "")
         for item in config_run.extra:
@@ -1601,6 +1691,22 @@ def case_jobs(case):
     return jobs
 
 
+# a mode-0 run with retries and wakes for every thread but those that turn_interval checks
+def turn_runs(case):
+    checked = 0
+    for row in case.read_text().splitlines():
+        match = TURN_KEY_RE.match(row)
+        if match:
+            checked = 0
+            for item in match.group(1).split(","):
+                if item.strip():
+                    checked |= 1 << parse_number(item.split(":")[0])
+    others = 0xF & ~checked
+    if not checked or not others:
+        return []
+    return [Run(0, TURN_SEED, 10, 10, 2, inject_threads=others)]
+
+
 def case_runs(job, quick, measure_only):
     name = job.case.stem
     if job.threads != FULL_THREADS:
@@ -1626,6 +1732,7 @@ def case_runs(job, quick, measure_only):
         runs += OVERLAP_RUNS
     if any(name.startswith(prefix) for prefix in SECOND_CASES):
         runs += SECOND_RUNS
+    runs += turn_runs(job.case)
     # the plain runs already hold those of MAC_CASE and DYN_CASE
     if name in (RESV_CASE, IRQ_CASE, FAIR_CASE):
         runs += MEASURE_RUNS[name]
