@@ -337,3 +337,41 @@ budget faults found.
        ``eel_sched``.
        ``make pnr`` of ``eel_sched`` with these budgets meets setup and hold
        at both corners (WC +91.9 ps of setup).
+   * - 27
+     - The net from ``eel_sched.grant_o[0]`` to ``eel_fetch.grant_i[0]`` has
+       an output delay of 604 ps and an input delay of 1846 ps, cut for a
+       setup uncertainty of 50 ps. After the clock tree each unit was timed
+       with 20 ps, so the two units could pass with 2510 ps less the setup
+       time between them, where the core allows 2480 ps less the setup time
+       and the skew between the two trees. Hold lost the 20 ps the same way.
+     - high
+     - After the tree the uncertainty drops to the jitter only for paths
+       inside a unit. ``syn/post_cts.tcl`` moves every port delay and
+       pass-through limit by the dropped terms, so paths through unit ports
+       keep the 50 ps and 20 ps their budgets were cut with, 30 ps and 20 ps
+       of it as an allowance for the skew between the reference flops of two
+       units in the assembled core. ``syn/pnr_report.py`` fails a unit whose
+       clock tree log lacks the hook's lines.
+     - ``make pnr`` on the moved delays (``doc/synthesis.rst``, Layout), and
+       the timing report of each unit, whose port and pass-through paths
+       show the moved delays and limits after the tree.
+   * - 28
+     - Interleaved mode, thread 1 ready in every own turn. An entry micro-op
+       of thread 0 selected in thread 1's turn, the reserved thread's entry
+       micro-op sent in the turn after its own, the hold of memop first
+       passes for the reserved entry, and the hold of every memop first pass
+       while another thread is woken each cost thread 1 or thread 0 an own
+       turn, against the rule that only a thread's own state and the answers
+       to its own accesses may cost it one.
+     - high
+     - In interleaved mode an entry micro-op takes only its own thread's
+       turn, and a memop first pass is held only for a woken thread whose
+       requests met a lock. The reserved thread holds its own memop first
+       pass in the cycle before its request arrives, which keeps the 12-cycle
+       bound with the micro-op in its own turn. Dynamic mode keeps the use of
+       unused turns.
+     - ``t_turn_entry``, ``t_turn_resv_next``, ``t_turn_resv_hold`` and
+       ``t_turn_memop_starve`` (per-turn check ``turn_interval``), the
+       ``eel_sched`` unit cases for the four forms, the assertions
+       ``TurnOwnerIssues`` and ``EntryOwnTurn``, and ``IrqLatency`` in every
+       run.
