@@ -555,6 +555,16 @@ def keep_table(tables, design, path):
     so does every limit that starts or ends at such a bit.
     """
     old_units = read_table(path)
+
+    def pin_names(instance, port, count):
+        if f"{instance}/{port}" in design.scalars:
+            return [f"{instance}/{port}"]
+        return [f"{instance}/{port}[{bit}]" for bit in range(count)]
+
+    def pin_delays(instance, delays):
+        return {name: pair for port, pairs in delays.items()
+                for name, pair in zip(pin_names(instance, port, len(pairs)), pairs)}
+
     for unit, instance in INSTANCES:
         if unit not in old_units:
             fail(f"{path} has no budgets for {unit}")
@@ -568,6 +578,7 @@ def keep_table(tables, design, path):
                 {port: ranges(bits) for port, bits in table[group].items()})))
         changed = old_constant ^ new_constant
 
+        fresh = pin_delays(instance, table["delays"])
         entries = dict(zip(*[iter(tcl_list(fields["delays"]))] * 2))
         for port, pairs in table["delays"].items():
             if port not in entries:
@@ -598,6 +609,31 @@ def keep_table(tables, design, path):
                 set(spec_bits(instance, spec_text(targets)))
             if pins & changed:
                 limits.append((late, early, sources, targets))
+
+        # A pair that the earlier table has no limit for, a path new in the
+        # unit, takes the new limit moved by the change of its port delays,
+        # since every limit includes the delays of its two ports.
+        kept = pin_delays(instance, table["delays"])
+        covered = set()
+        for _, _, sources, targets in limits:
+            covered.update((source, target)
+                           for source in spec_bits(instance, spec_text(sources))
+                           for target in spec_bits(instance, spec_text(targets)))
+        added = {}
+        for late, early, sources, targets in table["limits"]:
+            for source in spec_bits(instance, spec_text(sources)):
+                for target in spec_bits(instance, spec_text(targets)):
+                    if (source, target) in covered:
+                        continue
+                    shift = [kept[source][i] - fresh[source][i] + kept[target][i] - fresh[target][i]
+                             for i in (0, 1)]
+                    key = (late + shift[0], early + shift[1], target)
+                    added.setdefault(key, []).append(source)
+        merged = {}
+        for (late, early, target), sources in added.items():
+            merged.setdefault((late, early, tuple(sorted(sources))), []).append(target)
+        for (late, early, sources), targets in merged.items():
+            limits.append((late, early, bit_spec(instance, sources), bit_spec(instance, targets)))
         table["limits"] = limits
 
 
