@@ -386,10 +386,9 @@ constraints above, with the trace off. No latch and no combinational loop is
 found, no path runs from an input port to an output port, and every endpoint
 meets the 2.5 ns clock at the slow corner. The worst path is still the fetch
 request address, from the line window pointer ``hd_q`` of a fetch thread
-through the request arbiter to ``imem_req_o``. It had 77.9 ps in the run
-before the last changes of ``eel_sched``, ``eel_flow`` and ``eel_ctl`` and has
-13.1 ps now, although ``eel_fetch`` did not change, so the difference is the
-spread of synthesis between runs. The sources before the S select and the R
+through the request arbiter to ``imem_req_o``. It has 25.8 ps now and had
+13.1 ps and 77.9 ps in the two runs before, although ``eel_fetch`` did not
+change, so the difference is the spread of synthesis between runs. The sources before the S select and the R
 packet register moved into ``eel_fetch`` missed by 0.3 ps on the same outputs,
 when the request address was a mux on the encoded thread number. It is now an
 and-or over the one-hot fetch grant.
@@ -400,9 +399,9 @@ and-or over the one-hot fetch grant.
    * - Result
      - Value
    * - Worst setup slack
-     - 13.1 ps
+     - 25.8 ps
    * - Failing endpoints
-     - 0 of 23953
+     - 0 of 23975
    * - Input-to-output paths
      - 0
 
@@ -414,7 +413,10 @@ queues (nine pre-decoded packets of 478 bits, each queue entry with its own
 which came from ``eel_sched``. ``eel_flow`` holds about 3000 flops, of which
 the running and the committed loop registers take 1024 and the PC, ELR, SSR
 and CAUSE of the four threads 512. Cell counts of units that did not change
-move by up to a few hundred cells between runs.
+move by up to a few hundred cells between runs. ``eel_fetch`` grew from 85884
+to 90198 cells in the run after the scheduler began to read the head-valid
+and memop bits of its queues for the own-turn rule, with no change of its
+own. The cause was not analysed.
 
 .. list-table::
    :header-rows: 1
@@ -423,10 +425,10 @@ move by up to a few hundred cells between runs.
      - Cells
      - Budget
    * - ``eel_fetch``
-     - 85884
+     - 90198
      - 30000
    * - ``eel_sched``
-     - 4174
+     - 4425
      - 10000
    * - ``eel_regfile``
      - 95978
@@ -435,7 +437,7 @@ move by up to a few hundred cells between runs.
      - 23251
      - 28000
    * - ``eel_xu`` X1
-     - 23122
+     - 23132
      - 28000
    * - ``eel_du`` D0
      - 8064
@@ -447,10 +449,10 @@ move by up to a few hundred cells between runs.
      - 21527
      - 15000
    * - ``eel_ctl``
-     - 7400
+     - 7104
      - 8000
    * - Total
-     - 277394
+     - 281673
      - 240000
 
 The table gives the worst setup path of every stage in the units that set
@@ -466,8 +468,9 @@ end register.
      - End register
    * - S
      - ``eel_sched``
-     - 886.9
-     - ``pipe_o`` (stage valid of R, from the scheduling configuration)
+     - 676.1
+     - ``pipe_o`` (stage valid of R, from the routed interrupt request of
+       ``eel_ctl``)
    * - R
      - ``eel_regfile``
      - 616.3
@@ -498,7 +501,7 @@ end register.
      - ``e3_q``
    * - E3
      - ``eel_sched``
-     - 1319.7
+     - 1320.1
      - ``wake_w_q`` (from ``dmem_wake_i``)
    * - W
      - ``eel_du`` D1
@@ -510,15 +513,15 @@ end register.
      - ``value_q`` (commit enable)
    * - Other
      - ``eel_fetch``
-     - 456.0
-     - ``next_q`` (from the scheduling configuration)
+     - 257.4
+     - ``head_q`` (from the interrupt lines of ``eel_ctl``)
    * - Other
      - ``eel_ctl``
-     - 659.6
+     - 613.8
      - ``irq_cfg_q`` (AXI address)
    * - Output
      - ``eel_fetch``
-     - 13.1
+     - 25.8
      - ``imem_req_o`` (from the line window pointer ``hd_q``)
 
 .. list-table::
@@ -529,13 +532,13 @@ end register.
    * - Load data to the E1 operands
      - 616.3
    * - Retry code to the commit enables
-     - 754.5
+     - 755.1
    * - Response code to the DU replay entries
      - 784.9
 
 Every path across units keeps its allowances. The grant runs from the
 summary flops of ``eel_fetch`` through the ``eel_sched`` hazard check and
-arbitration back into the ``eel_fetch`` select, two crossings, with 567.8 ps
+arbitration back into the ``eel_fetch`` select, two crossings, with 696.2 ps
 to spare. Before the move it ran from the scheduling configuration in
 ``eel_ctl`` through five crossings and was 86.5 ps short. The worst path
 through the E1 slot enables starts at the E1 micro-op register of a DU, whose
@@ -555,7 +558,7 @@ boundaries. ``syn/budget.py`` lists no path short of its allowances.
      - Allowance (ps)
      - Units in order
    * - ``grant``
-     - 707.8
+     - 836.2
      - 2
      - 140
      - ``eel_fetch``, ``eel_sched``, ``eel_fetch``
@@ -565,20 +568,20 @@ boundaries. ``syn/budget.py`` lists no path short of its allowances.
      - 140
      - ``eel_du`` D0, ``eel_flow``, ``eel_du`` D0
    * - ``enable_operand``
-     - 1116.2
+     - 1134.4
      - 3
      - 210
-     - ``eel_regfile``, ``eel_xu`` X1, ``eel_flow``, ``eel_du`` D1
+     - ``eel_regfile``, ``eel_xu`` X0, ``eel_flow``, ``eel_du`` D0
    * - ``request``
      - 1221.8
      - 4
      - 280
      - ``eel_du`` D0, ``eel_flow``, ``eel_du`` D0, ``eel_flow``, ``eel_du`` D0
    * - ``request_operand``
-     - 1257.9
+     - 1277.3
      - 5
      - 350
-     - ``eel_regfile``, ``eel_xu`` X1, ``eel_flow``, ``eel_du`` D1,
+     - ``eel_regfile``, ``eel_xu`` X0, ``eel_flow``, ``eel_du`` D0,
        ``eel_flow``, ``eel_du`` D0
    * - ``request_address``
      - 1321.7
@@ -597,8 +600,21 @@ packet (296 now live, 306 now constant) between ``eel_fetch``, ``eel_flow``
 and ``eel_regfile``. The table was written again with ``--keep``, which takes
 the delays and limits of those bits from the final timing and keeps every
 other entry, so the units that had been laid out keep their budgets. The
-check then finds no problem and no path short of its allowances. Each
-budgeted unit was timed alone with its budgets on the final netlist
+check then finds no problem and no path short of its allowances.
+
+On the netlist of the current sources, with the own-turn rule of
+``eel_sched``, the check found 119 problems, all of them pass-through pairs of
+``eel_sched`` without a limit: the new inputs (``irq_next_i`` from
+``eel_ctl``, ``dmem_req_i``) and the head-valid and summary bits that the
+rule reads now reach ``grant_o`` and ``abandon_o``. The table was written
+again with ``--keep``, which gives a pair that the earlier table has no limit
+for the limit of the new timing, moved by the difference between the kept
+and the new delays of its two ports, because a limit includes both. Only
+lines were added to the table, and the check then finds no problem and no
+path short of its allowances.
+
+Each budgeted unit was timed alone with its budgets on the netlist of the run
+before the own-turn rule
 (``syn/synth.sh build/synth --check-budgets``). Every unit meets setup. Hold
 fails only in ``eel_ctl``, on 32 endpoints that core inputs (``irq_i`` and the
 AXI inputs) reach through one or two gates, by up to 32.5 ps. The 0 ps
