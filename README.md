@@ -82,17 +82,17 @@ sources where that document gives earlier ones.
 | MAC utilization: four threads running a 16-bit FIR with TCM hits sustain at least 90% of eight MACs per cycle (*Requirements*, Targets) | 93.7% (`k_fir`, 32 taps and 256 outputs per thread, interleaved), with no bank-conflict retry | `make measure` |
 | Dynamic-mode speedup: one thread running dependent ALU-only packets reaches at least 1.8 times its interleaved packet rate (*Requirements*, Targets) | 2.00 (`m_dyn_chain`) | `make measure` |
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make measure` |
-| Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +13.1 ps, 0 of 23953 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load | `make synth` (`doc/synthesis.rst`) |
+| Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +25.8 ps, 0 of 23975 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load | `make synth` (`doc/synthesis.rst`) |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. Eight of the nine layout units pass at both corners: `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched`, `eel_fetch_issue`, `eel_bypass` and `eel_fetch` at one thread (worst setup +30.3 ps at WC in `eel_bypass`, worst hold +7.4 ps at BC in `eel_fetch`). `eel_regfile` at two threads and 16 registers has not finished a layout: its run was stopped in detailed routing with 15376 violations left after three passes | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
 | Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | 16 runs on the netlist of 277394 cells, 15 with a verdict, all passing: the twelve of the list before the interrupt and control cases were added (`k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, `soak_9` and `four_threads` in both modes, ten with data and fetch retries, with bank conflicts, L2 misses and lock retries, 55 minutes with two jobs), `i_irq_latency` in mode 1 (reserved thread 0, 18 interrupt entries placed in the ISS replay from its writes), `a_step` in both modes (seven steps with PC and registers read after each) and `a_debug_regs` in mode 0 (halt at the wait, whole window read, four window writes). `i_irq_latency` in mode 0 was stopped by hand after 12 minutes without a verdict, and `a_debug_regs` in mode 1 was not run. Every control output known after reset | `make gatesim` (the twelve runs of the list before the interrupt and control cases were added, then the runs of `i_irq_latency` and `a_step` with `dv/gate/run.py --only` and `a_debug_regs` with `--case`, `doc/synthesis.rst`) |
-| Cells of `eel_fetch`: 30000 | 85884, over | `make synth` |
-| Cells of `eel_sched`: 10000 | 4174 | `make synth` |
+| Cells of `eel_fetch`: 30000 | 90198, over | `make synth` |
+| Cells of `eel_sched`: 10000 | 4425 | `make synth` |
 | Cells of `eel_regfile`: 110000 | 95978 | `make synth` |
-| Cells of each `eel_xu`: 28000 | 23251 (X0), 23122 (X1) | `make synth` |
+| Cells of each `eel_xu`: 28000 | 23251 (X0), 23132 (X1) | `make synth` |
 | Cells of each `eel_du`: 9000 | 8064 (D0), 7992 (D1) | `make synth` |
 | Cells of `eel_flow`: 15000 | 21527, over | `make synth` |
-| Cells of `eel_ctl`: 8000 | 7400 | `make synth` |
-| Cells of the full core with the trace off: about 240000 | 277394, over | `make synth` |
+| Cells of `eel_ctl`: 8000 | 7104 | `make synth` |
+| Cells of the full core with the trace off: about 240000 | 281673, over | `make synth` |
 | Proofs at two threads and reduced register counts of the reservation bound, the scoreboard and commit atomicity (*Requirements*, Verification and sign-off) | 4 of 4 proofs pass (two threads, eight registers in the register file) on the final RTL. Each of the six planted faults makes its proof fail (`formal/run.sh --faults`) | `make formal` (`doc/formal.rst`) |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (780 points), branches 99.9% (865 of 866; the missed one is the saturation of a request age that only feeds the `IrqLatency` assertion), all 38 test-plan and 12 RTL cover points hit, on the final RTL | `make coverage` (`doc/coverage.rst`) |
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed, 1 proved equivalent with eqy, none waived, on the final RTL | `make mutants` (`doc/mutants.rst`) |
@@ -123,13 +123,13 @@ unit, which the layout item below does not meet.
   the R packet was constant and another live the other way round. Its routed
   database, timed again with the corrected delays, gives the same figures.
 - Two units are over their cell budgets (`make synth`, `doc/synthesis.rst`).
-  `eel_fetch` has 85.9k cells against 30k: its four thread front ends take
+  `eel_fetch` has 90.2k cells against 30k: its four thread front ends take
   about 12k each (six 128-bit lines, the loop start lines and 32-bit loop
   arithmetic per thread), its nine queued pre-decoded packets about 27k, and
   it now also holds the S select and the R packet register. Reaching the
   budget needs line storage shared by the threads. `eel_flow` has 21.5k
   against 15k, mostly about 3000 flops of which the running and committed
-  loop registers take 1024. The full core has 277.4k cells against about
+  loop registers take 1024. The full core has 281.7k cells against about
   240k.
 - A debug micro-op is now never doomed or removed by a redirect, so a
   debug access to a halted thread always gets its answer. The case that needs
