@@ -78,7 +78,7 @@ sources where that document gives earlier ones.
 | Target | Measured | Measured by |
 |---|---|---|
 | Issue bound: a ready, reserved thread issues at least once every four cycles in both modes, under random load and retries from the other threads, proved and measured (*Requirements*, Targets) | 4 cycles in both modes (`m_resv`, 644 intervals in each mode); proved by `sched_resv` | `make measure`, `make formal` (`doc/formal.rst`) |
-| Interrupt latency: at most 12 cycles from the assertion of a reserved thread's line to its first handler packet issuing, worst case over random traffic (*Requirements*, Targets) | 12 cycles, the worst of 36 interrupts (18 in each mode, `i_irq_latency`, mean 7.8 in interleaved and 7.2 in dynamic mode). The worst case worked out in `doc/microarchitecture.rst` (Interrupts and debug access) is 12 cycles in both modes, and `IrqLatency` checks it in every run | `make measure` |
+| Interrupt latency: at most 12 cycles from the assertion of a reserved thread's line to its first handler packet issuing, worst case over random traffic (*Requirements*, Targets) | 12 cycles, the worst of 36 interrupts (18 in each mode, `i_irq_latency`, mean 7.8 in interleaved and 7.2 in dynamic mode). The worst case worked out in `doc/microarchitecture.rst` (Interrupts and debug access) is 12 cycles in both modes, and `IrqLatency` checks it in every run. The worst measured was 9 cycles while an entry micro-op could take another thread's turn, which interleaved mode no longer allows | `make measure` |
 | MAC utilization: four threads running a 16-bit FIR with TCM hits sustain at least 90% of eight MACs per cycle (*Requirements*, Targets) | 93.7% (`k_fir`, 32 taps and 256 outputs per thread, interleaved), with no bank-conflict retry | `make measure` |
 | Dynamic-mode speedup: one thread running dependent ALU-only packets reaches at least 1.8 times its interleaved packet rate (*Requirements*, Targets) | 2.00 (`m_dyn_chain`) | `make measure` |
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make measure` |
@@ -97,7 +97,7 @@ sources where that document gives earlier ones.
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (780 points), branches 99.9% (865 of 866; the missed one is the saturation of a request age that only feeds the `IrqLatency` assertion), all 38 test-plan and 12 RTL cover points hit, on the final RTL | `make coverage` (`doc/coverage.rst`) |
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed, 1 proved equivalent with eqy, none waived, on the final RTL | `make mutants` (`doc/mutants.rst`) |
 | Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 28 of 28 runs give their expected result, the registered W decision, the reserved thread's interrupt entry and the entry hold included | `make model` (`doc/models.rst`) |
-| Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | 2760 new programs, 360 in eighteen shapes and 2400 in twenty (streaming loops with post-increment, `mux`, `combine` and predicate logic added), 23880 runs, 3 failed, all 13-cycle `IrqLatency` stops of the two forms fixed since (a `wait` in the cycle after the rise, and a line dropped before its entry). The three failing programs pass all their runs on the current sources. No run differed from the ISS, hung or showed an X. The earlier campaigns (1600 and 133 programs, each with one such failure) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=8000000 SOAK_SEEDS=180` twice and `make soak SOAK_FIRST=8100000 SOAK_SEEDS=200` in twelve steps, the reruns with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
+| Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | 2760 new programs, 360 in eighteen shapes and 2400 in twenty (streaming loops with post-increment, `mux`, `combine` and predicate logic added), 23880 runs, 3 failed, all 13-cycle `IrqLatency` stops of the two forms fixed since (a `wait` in the cycle after the rise, and a line dropped before its entry). The three failing programs passed all their runs on the sources before the own-turn rule of interleaved mode, and no soak has been run since that rule. No run differed from the ISS, hung or showed an X. The earlier campaigns (1600 and 133 programs, each with one such failure) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=8000000 SOAK_SEEDS=180` twice and `make soak SOAK_FIRST=8100000 SOAK_SEEDS=200` in twelve steps, the reruns with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
 | CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 49 minutes on two cores on the sources before the last interrupt and debug changes; 32.5 minutes on eight shared cores on the final sources | `.ci/run` |
 
 The four performance figures are those of the `RESULT` lines of `make test`
