@@ -215,6 +215,19 @@ interrupt points are in ``eel_flow_commit`` and ``eel_sched_irq``.
 Results
 -------
 
+On the current sources, with the own-turn rule of interleaved mode in
+``eel_sched``, ``make coverage`` in a run of ``.ci/run`` (eight jobs, 2556 s
+on a machine shared with layout runs) gave 795 of 795 line points and 875 of
+878 branch points, and every cover point was hit. Three branch points are
+missed. One is the age saturation of ``eel_sched`` described below. The
+other two were hit on the earlier sources and are no longer reached: the arm
+of ``eel_sched`` that passes a cancelled entry micro-op on as the committed
+wait, which ``v_irq_wait_cancel`` reached with the micro-op sent in the turn
+after an own turn, and the read of SSR in ``eel_flow`` that forwards the IE
+bit of an interrupt entry (``irq_fwd``). Both need the entry micro-op close
+behind another packet of its thread, and the micro-op now waits for an own
+turn in interleaved mode. No case has been written for them yet.
+
 The figures below were measured with ``make coverage JOBS=2`` (the build folder
 ``build``), which runs ``scripts/coverage.py``, on the RTL of commit
 ``e72e9f1``. Those sources hold the reserved thread's entry micro-op behind its

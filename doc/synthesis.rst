@@ -944,12 +944,70 @@ Results
 ~~~~~~~
 
 Each unit of the table below was laid out on the current sources with the
-budget table of ``syn/budgets.tcl``, on its own with ``EEL_LAYOUT=1`` and the
-flow command of ``make pnr``, and checked with ``syn/pnr_report.py``. The table
-gives the final report with extracted parasitics at each corner. A unit
-passes when every net is routed, the detailed router leaves no DRC violation,
-no slew, capacitance or fanout limit is violated and setup and hold slack are
-not negative at WC and BC.
+budget table of ``syn/budgets.tcl`` and the port delays and pass-through
+limits moved by ``syn/post_cts.tcl`` after the clock tree, on its own with
+``EEL_LAYOUT=1`` and the flow command of ``make pnr``, and checked with
+``syn/pnr_report.py``. The table gives the final report with extracted
+parasitics at each corner. A unit passes when every net is routed, the
+detailed router leaves no DRC violation, no slew, capacitance or fanout limit
+is violated, setup and hold slack are not negative at WC and BC, and the
+corner timing agrees with the flow's final report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Corner
+     - Cells
+     - Area (um2)
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Result
+@ROWS@
+
+``eel_bypass`` is routed with no DRC violation and meets setup and hold in
+both timings, but the report fails it. The flow's final report gives
++8.4 ps of setup at WC, on the pass-through limit from ``w_i[244]`` to
+``value_o[28]``, whose 2523 ps are the written limit of 2493 ps moved by
+30 ps. The corner timing, which loads the written ``6_final.sdc`` and the
+extracted parasitics again, finds no path from ``w_i[244]`` to
+``value_o[28]`` and gives +75.2 ps on another pair. The written SDC holds the
+moved limit and delays of that pair. The cause of the difference was not
+found, so the unit is not counted as passing.
+
+``eel_regfile`` at two threads and 16 registers has still not finished a
+layout. Its second layout, at 35% utilization and a placement density of
+0.50 (``syn/config.mk``) against the first one's 50% and 0.60, had 70.7k
+cells after placement and +41.4 ps of setup at WC after global routing. It
+was stopped in the first pass of detailed routing, 20% through it after
+22 minutes, at 12 GB and growing, when the machine ran short of memory
+beside three other layouts and the simulations, and because the pass alone
+would have taken about two hours. No violation count of a finished pass was
+reached, so it is not known whether the lower density helps the router.
+
+``eel_fetch`` at one thread was not laid out with the moved delays. Its last
+layout, with the earlier post-tree constraints below, passed. ``eel_fetch``
+is the layout-only size of one thread (``doc/interface.rst``), and the S
+select and R register that it holds at that size are the four-thread ones of
+``eel_fetch_issue``.
+
+The layouts ran two to four at a time with two threads each, on a machine
+shared with simulations and ``make synth``. ``eel_du`` took 51 minutes from
+synthesis to the corner report, ``eel_fetch_issue`` 79 minutes, ``eel_bypass``
+38 minutes and ``eel_xu`` 2 hours 16 minutes.
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
+The layouts of the table below were made on the sources before the own-turn
+rule of interleaved mode, with the same budget table but with the post-tree
+uncertainty of 20 ps and 0 ps applied to every path and the port delays not
+moved, so each unit took back 30 ps of setup and 20 ps of hold at each port
+that its budget had reserved (Design review, row 27). They are not a
+sign-off under the current constraints, and the units whose RTL has not
+changed since (``eel_du``, ``eel_xu``, ``eel_flow``, ``eel_fetch_issue``,
+``eel_bypass``, ``eel_fetch``) are laid out again above where the table says
+so.
 
 .. list-table::
    :header-rows: 1
@@ -1074,44 +1132,14 @@ not negative at WC and BC.
      - +58.3
      - Pass
 
-``eel_du``, ``eel_xu``, ``eel_fetch_issue``, ``eel_bypass`` and
-``eel_fetch`` have not changed since their layouts, each its first on the
-repartitioned sources. ``eel_ctl``, ``eel_sched`` and ``eel_flow`` were laid
-out again on the final sources, after the debug micro-op change, the entry
-micro-op behind a wait and the refusal of window accesses behind a start,
-each passing in its first layout of those sources. The first layout of the
-final ``eel_sched`` used the budget table from before ``--keep``, which
-marked the cause bits of ``wdec_i`` constant and left them untimed. It passed
-with the same figures as the one in the table, which used the corrected
-table. Every row passes every check of ``syn/pnr_report.py``. The cells after
-layout include the tie, buffer and hold cells that the flow adds.
-``eel_fetch_issue`` holds the S select that missed by 205.6 ps at WC when it
-was part of ``eel_sched``, and meets setup with 69.9 ps.
-
-The layouts ran one long unit at a time with six threads and the small ones
-beside them with two or three, on a machine shared with simulations. Wall
-times from synthesis to the final report went from 12 minutes to about an
-hour per unit with the load of the machine, and ``eel_fetch`` peaked at
-11.3 GB in detailed routing.
-
-``eel_fetch`` is the layout-only size of one thread (``doc/interface.rst``),
-and the S select and R register that it holds at that size are the
-four-thread ones of ``eel_fetch_issue``. Its layout used the budget table
-from before ``--keep``, in which bit 296 of ``r_pkt_o`` was constant and bit
-306 live. The routed database was timed again at both corners with its final
-SDC edited to the corrected table (output delays of -64 ps and 1061 ps on bit
-296, bit 306 false), by the corner timing of ``syn/pnr_report.py`` with that
-SDC. The figures did not move, and bit 296 has +849.2 ps of setup and
-+188.1 ps of hold at WC. The edit and the run are not part of ``make pnr``.
-
-``eel_regfile`` at two threads and 16 registers (64.6k cells before layout)
-has not finished a layout. Its first layout on the current sources was
-started with six threads at the start of a working day. It reached detailed
-routing after 32 minutes with +48.9 ps of setup and +19.2 ps of hold after
-global routing at WC. The detailed router's first three passes left 48541,
-16312 and 15376 violations, at up to 18.7 GB, with several GB more in swap
-on a machine shared with other runs, and the run was stopped in its fourth
-pass after three hours, for lack of time. It has to run alone on the machine.
+``eel_fetch`` was laid out then with a budget table in which bit 296 of
+``r_pkt_o`` was constant and bit 306 live. Its routed database, timed again
+at both corners with its final SDC edited to the corrected table, gave the
+same figures. The edit and the run are not part of ``make pnr``. The first
+layout of ``eel_regfile`` at 50% utilization reached detailed routing after
+32 minutes with +48.9 ps of setup and +19.2 ps of hold after global routing
+at WC, and its first three passes left 48541, 16312 and 15376 violations at
+up to 18.7 GB, when it was stopped in its fourth pass after three hours.
 
 Earlier layouts, made before the S select and the R packet register moved into
 ``eel_fetch``, before the clock uncertainty and before the per-path budgets,

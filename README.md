@@ -94,7 +94,7 @@ sources where that document gives earlier ones.
 | Cells of `eel_ctl`: 8000 | 7104 | `make synth` |
 | Cells of the full core with the trace off: about 240000 | 281673, over | `make synth` |
 | Proofs at two threads and reduced register counts of the reservation bound, the scoreboard and commit atomicity (*Requirements*, Verification and sign-off) | 4 of 4 proofs pass (two threads, eight registers in the register file) on the final RTL. Each of the six planted faults makes its proof fail (`formal/run.sh --faults`) | `make formal` (`doc/formal.rst`) |
-| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (780 points), branches 99.9% (865 of 866; the missed one is the saturation of a request age that only feeds the `IrqLatency` assertion), all 38 test-plan and 12 RTL cover points hit, on the final RTL | `make coverage` (`doc/coverage.rst`) |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (795 points), branches 99.7% (875 of 878; the saturation of a request age that only feeds the `IrqLatency` assertion, and two interrupt-entry arms that the own-turn rule of interleaved mode put out of reach of the current cases), all 38 test-plan and 12 RTL cover points hit, on the final RTL | `make coverage` (`doc/coverage.rst`) |
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed, 1 proved equivalent with eqy, none waived, on the final RTL | `make mutants` (`doc/mutants.rst`) |
 | Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 28 of 28 runs give their expected result, the registered W decision, the reserved thread's interrupt entry and the entry hold included | `make model` (`doc/models.rst`) |
 | Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | 2760 new programs, 360 in eighteen shapes and 2400 in twenty (streaming loops with post-increment, `mux`, `combine` and predicate logic added), 23880 runs, 3 failed, all 13-cycle `IrqLatency` stops of the two forms fixed since (a `wait` in the cycle after the rise, and a line dropped before its entry). The three failing programs passed all their runs on the sources before the own-turn rule of interleaved mode, and no soak has been run since that rule. No run differed from the ISS, hung or showed an X. The earlier campaigns (1600 and 133 programs, each with one such failure) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=8000000 SOAK_SEEDS=180` twice and `make soak SOAK_FIRST=8100000 SOAK_SEEDS=200` in twelve steps, the reruns with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
@@ -110,18 +110,28 @@ in `doc/synthesis.rst`, and the earlier soak campaigns in `dv/tb/README.rst`.
 The core has not been released. A release also passes `make pnr` for every
 unit, which the layout item below does not meet.
 
-- Layout sign-off is not met (`make pnr`, `doc/synthesis.rst`). On the
-  current sources and budgets `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`,
-  `eel_sched`, `eel_fetch_issue`, `eel_bypass` and `eel_fetch` at one thread
-  are routed with no DRC violation and meet setup and hold at both corners,
-  each in its first layout of its current sources. `eel_regfile` at two
-  threads and 16 registers has not finished a layout: its detailed routing
-  still had 15376 violations after three passes and three hours at up to
-  18.7 GB on a shared machine, and the run was stopped. It needs the machine
-  to itself. `eel_fetch` and `eel_regfile` are laid out at reduced sizes
-  only, and `eel_fetch` was laid out with a budget table in which one bit of
-  the R packet was constant and another live the other way round. Its routed
-  database, timed again with the corrected delays, gives the same figures.
+- Layout sign-off is not met (`make pnr`, `doc/synthesis.rst`). The unit
+  budgets are now kept on every path through a unit port after the clock
+  tree, so that passing units add up to a core that meets setup and hold
+  (`doc/synthesis.rst`, Unit port budgets), and every unit needs a new
+  layout. With these constraints @PASSED@ are routed with no DRC violation
+  and meet setup and hold at both corners. `eel_bypass` is routed with no
+  DRC violation and non-negative slack, but the flow's final report (+8.4 ps
+  of setup at WC) and the corner timing of the written SDC (+75.2 ps)
+  disagree on its worst path, and the cause was not found. @NOTDONE@
+  `eel_regfile` at two threads and 16 registers has still not finished a
+  layout: its second run, at a lower placement density, was stopped in its
+  first detailed-routing pass for lack of memory and time beside other
+  runs, after +41.4 ps of setup at WC after global routing. It needs the
+  machine to itself for several hours. `eel_fetch` at one thread was not laid
+  out again. `eel_fetch` and `eel_regfile` are laid out at reduced sizes
+  only.
+- `PC` can read with bits 1:0 set. `rte` and a loop back edge jump to ELR,
+  SA0 or SA1 as written, while `jumpr` clears the two bits, so a thread whose
+  ELR, SA0 or SA1 was written with them set and that is halted behind such a
+  jump shows them in `PC` and C[11] (`doc/interface.rst`, thread registers).
+  The ISS does the same. This was found by reading the RTL and the ISS, and
+  was not run.
 - Two units are over their cell budgets (`make synth`, `doc/synthesis.rst`).
   `eel_fetch` has 90.2k cells against 30k: its four thread front ends take
   about 12k each (six 128-bit lines, the loop start lines and 32-bit loop
@@ -138,9 +148,13 @@ unit, which the layout item below does not meet.
   port stayed busy for at most 3 cycles in a row, and the access was answered
   at least 13 cycles after the halted thread's last branch), and is driven only by the `eel_flow` unit testbench and
   checked by `DebugNotRemoved` and `DebugCommits` in every run.
-- Line coverage is 100% and branch coverage 865 of 866. The missed branch is
-  the saturation of a request age that only the `IrqLatency` assertion reads,
-  which no run reaches (`doc/coverage.rst`).
+- Line coverage is 100% and branch coverage 875 of 878. The missed branches
+  are the saturation of a request age that only the `IrqLatency` assertion
+  reads, which no run reaches, and two arms that were hit before the own-turn
+  rule of interleaved mode and need the entry micro-op close behind another
+  packet of its thread: the cancelled entry passed on as a committed wait in
+  `eel_sched`, and the SSR read that forwards IE at an entry in `eel_flow`.
+  No case reaches them yet (`doc/coverage.rst`).
 - The fetch and decode fairness bound is stated in grants and checked by
   assertions in `eel_fetch` in every simulation. The top-level measurement
   (`m_fetch_fair`) reports the longest waits in cycles without a bound,
