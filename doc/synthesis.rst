@@ -963,7 +963,62 @@ corner timing agrees with the flow's final report.
      - Setup slack (ps)
      - Hold slack (ps)
      - Result
-@ROWS@
+   * - ``eel_du``
+     - WC
+     - 9245
+     - 1064.7
+     - +131.3
+     - +33.1
+     - Pass
+   * - ``eel_du``
+     - BC
+     - 9245
+     - 1064.7
+     - +245.1
+     - +5.3
+     - Pass
+   * - ``eel_xu``
+     - WC
+     - 24500
+     - 2756.4
+     - +87.9
+     - +23.9
+     - Pass
+   * - ``eel_xu``
+     - BC
+     - 24500
+     - 2756.4
+     - +475.8
+     - +10.8
+     - Pass
+   * - ``eel_fetch_issue``
+     - WC
+     - 7248
+     - 788.7
+     - +32.6
+     - +33.0
+     - Pass
+   * - ``eel_fetch_issue``
+     - BC
+     - 7248
+     - 788.7
+     - +202.7
+     - +14.0
+     - Pass
+   * - ``eel_bypass``
+     - WC
+     - 5712
+     - 491.1
+     - +75.2
+     - +177.4
+     - Fail (timings disagree)
+   * - ``eel_bypass``
+     - BC
+     - 5712
+     - 491.1
+     - +262.8
+     - +85.8
+     - Fail (timings disagree)
 
 ``eel_bypass`` is routed with no DRC violation and meets setup and hold in
 both timings, but the report fails it. The flow's final report gives
@@ -1164,6 +1219,14 @@ model ``dv/gate/gate_dmem.sv`` in Icarus Verilog once. For every run of its
 list it then assembles the case, runs the instruction-set simulator, runs the
 testbench and compares the results with the simulator. It runs ``JOBS`` runs
 at a time. The netlist is never committed, and the runs are not part of CI.
+
+On the netlist of the current sources (281673 cells, with the own-turn rule
+of interleaved mode) ``k_sad`` in mode 0 passed (1485 cycles, the 33 output
+words equal to the NumPy model, registers and memory equal to the ISS,
+every control output known after reset, 540 s), run with ``dv/gate/run.py
+--case k_sad --mode 0``. The runs of ``i_irq_latency`` (``--only
+i_irq_latency``) had no verdict when this was written. The table below is of
+the netlist of the sources before that rule.
 
 .. list-table::
    :header-rows: 1

@@ -83,8 +83,8 @@ sources where that document gives earlier ones.
 | Dynamic-mode speedup: one thread running dependent ALU-only packets reaches at least 1.8 times its interleaved packet rate (*Requirements*, Targets) | 2.00 (`m_dyn_chain`) | `make measure` |
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make measure` |
 | Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +25.8 ps, 0 of 23975 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load | `make synth` (`doc/synthesis.rst`) |
-| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. Eight of the nine layout units pass at both corners: `eel_du`, `eel_ctl`, `eel_xu`, `eel_flow`, `eel_sched`, `eel_fetch_issue`, `eel_bypass` and `eel_fetch` at one thread (worst setup +30.3 ps at WC in `eel_bypass`, worst hold +7.4 ps at BC in `eel_fetch`). `eel_regfile` at two threads and 16 registers has not finished a layout: its run was stopped in detailed routing with 15376 violations left after three passes | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
-| Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | 16 runs on the netlist of 277394 cells, 15 with a verdict, all passing: the twelve of the list before the interrupt and control cases were added (`k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, `soak_9` and `four_threads` in both modes, ten with data and fetch retries, with bank conflicts, L2 misses and lock retries, 55 minutes with two jobs), `i_irq_latency` in mode 1 (reserved thread 0, 18 interrupt entries placed in the ISS replay from its writes), `a_step` in both modes (seven steps with PC and registers read after each) and `a_debug_regs` in mode 0 (halt at the wait, whole window read, four window writes). `i_irq_latency` in mode 0 was stopped by hand after 12 minutes without a verdict, and `a_debug_regs` in mode 1 was not run. Every control output known after reset | `make gatesim` (the twelve runs of the list before the interrupt and control cases were added, then the runs of `i_irq_latency` and `a_step` with `dv/gate/run.py --only` and `a_debug_regs` with `--case`, `doc/synthesis.rst`) |
+| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. With the port delays kept after the clock tree, three of the nine layout units pass at both corners: `eel_du`, `eel_xu` and `eel_fetch_issue` (worst setup +32.6 ps at WC in `eel_fetch_issue`, worst hold +5.3 ps at BC in `eel_du`). `eel_bypass` is routed with no DRC violation and non-negative slack but fails the check that the corner timing agrees with the flow's report. `eel_flow`, `eel_sched` and `eel_ctl` had not finished, `eel_fetch` was not laid out again, and `eel_regfile` at two threads and 16 registers has not finished a layout in two attempts (the second stopped in its first detailed-routing pass, +41.4 ps of setup at WC after global routing) | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
+| Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | On the netlist of the current sources (281673 cells) `k_sad` in mode 0 passes against the ISS and the NumPy model, and `i_irq_latency` in both modes had no verdict when this was written. On the netlist of 277394 cells of the sources before the own-turn rule, 16 runs, 15 with a verdict, all passing: the twelve of the list before the interrupt and control cases were added (`k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, `soak_9` and `four_threads` in both modes, ten with data and fetch retries, with bank conflicts, L2 misses and lock retries, 55 minutes with two jobs), `i_irq_latency` in mode 1 (reserved thread 0, 18 interrupt entries placed in the ISS replay from its writes), `a_step` in both modes (seven steps with PC and registers read after each) and `a_debug_regs` in mode 0 (halt at the wait, whole window read, four window writes). `i_irq_latency` in mode 0 was stopped by hand after 12 minutes without a verdict, and `a_debug_regs` in mode 1 was not run. Every control output known after reset | `make gatesim` (the twelve runs of the list before the interrupt and control cases were added, then the runs of `i_irq_latency` and `a_step` with `dv/gate/run.py --only` and `a_debug_regs` with `--case`, `doc/synthesis.rst`) |
 | Cells of `eel_fetch`: 30000 | 90198, over | `make synth` |
 | Cells of `eel_sched`: 10000 | 4425 | `make synth` |
 | Cells of `eel_regfile`: 110000 | 95978 | `make synth` |
@@ -98,7 +98,7 @@ sources where that document gives earlier ones.
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed, 1 proved equivalent with eqy, none waived, on the final RTL | `make mutants` (`doc/mutants.rst`) |
 | Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 28 of 28 runs give their expected result, the registered W decision, the reserved thread's interrupt entry and the entry hold included | `make model` (`doc/models.rst`) |
 | Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | 2760 new programs, 360 in eighteen shapes and 2400 in twenty (streaming loops with post-increment, `mux`, `combine` and predicate logic added), 23880 runs, 3 failed, all 13-cycle `IrqLatency` stops of the two forms fixed since (a `wait` in the cycle after the rise, and a line dropped before its entry). The three failing programs passed all their runs on the sources before the own-turn rule of interleaved mode, and no soak has been run since that rule. No run differed from the ISS, hung or showed an X. The earlier campaigns (1600 and 133 programs, each with one such failure) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=8000000 SOAK_SEEDS=180` twice and `make soak SOAK_FIRST=8100000 SOAK_SEEDS=200` in twelve steps, the reruns with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
-| CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 49 minutes on two cores on the sources before the last interrupt and debug changes; 32.5 minutes on eight shared cores on the final sources | `.ci/run` |
+| CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 85.7 minutes on the final sources from a fresh clone with an empty HOME, on eight cores shared with three layout runs and two gate-level simulations; 49 minutes on two cores on the sources before the last interrupt and debug changes | `.ci/run` |
 
 The four performance figures are those of the `RESULT` lines of `make test`
 in the `.ci/run` on the final sources. The stage-by-stage slack of
@@ -114,11 +114,13 @@ unit, which the layout item below does not meet.
   budgets are now kept on every path through a unit port after the clock
   tree, so that passing units add up to a core that meets setup and hold
   (`doc/synthesis.rst`, Unit port budgets), and every unit needs a new
-  layout. With these constraints @PASSED@ are routed with no DRC violation
+  layout. With these constraints `eel_du`, `eel_xu` and `eel_fetch_issue` are routed with no DRC violation
   and meet setup and hold at both corners. `eel_bypass` is routed with no
   DRC violation and non-negative slack, but the flow's final report (+8.4 ps
   of setup at WC) and the corner timing of the written SDC (+75.2 ps)
-  disagree on its worst path, and the cause was not found. @NOTDONE@
+  disagree on its worst path, and the cause was not found.
+  The layouts of `eel_flow`, `eel_sched` and `eel_ctl` were started and had
+  not finished.
   `eel_regfile` at two threads and 16 registers has still not finished a
   layout: its second run, at a lower placement density, was stopped in its
   first detailed-routing pass for lack of memory and time beside other
