@@ -1683,6 +1683,7 @@ a retry.
        of thread 0 are placed in the replay, and its writes, its whole window
        (but ELR) and the memory equal the replay. 258 lock-reads are each
        followed by their write-unlock.
+
 Before the data model had bank conflicts, L2 misses and locks, ``four_threads``
 and ``k_sad`` passed in both modes on the netlist of 275577 cells and on the
 netlists before it, and ``k_fir`` passed on the netlist of 279297 cells in mode 1 alone.
