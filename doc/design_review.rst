@@ -99,9 +99,12 @@ endpoint is missing, and it reports the slack of each without failing on it.
        ignored, and the thread hung.
      - medium
      - A thread records its wake from the cycle its requests leave in E2.
-     - Wakes sent early, late and spuriously in every injected run,
-       ``c_load_burst``, and the lost-wake check of the model runs
-       ``protocol`` and ``replay``
+     - Early and late wakes of retried data requests in every run with
+       injected data retries and in any run with a bank conflict or L2 miss,
+       and spurious wakes in the runs with ``swake`` set (among them seeds 11,
+       12 and 13 of every case). The runs of seed 14 and of ``m_fetch_fair``
+       inject fetch retries only. ``c_load_burst``, and the lost-wake check of
+       the model runs ``protocol`` and ``replay``
    * - 10
      - Single step of a packet whose two ports meet on one bank halted the
        thread after the park, so every step repeated the first pass.
