@@ -38,7 +38,19 @@ endpoint is missing, and it reports the slack of each without failing on it.
      - high
      - The memory decides both ports together and performs a write only when
        neither request is retried or answered ERROR.
-     - ``c_store_beside_miss``, ``i_store_park`` (interrupt while parked)
+     - ``c_store_beside_miss`` and ``store_l2`` (a store beside an L2 miss
+       and beside a load answered ERROR, in both port orders), ``i_store_park``
+       (a store beside an L2 miss, abandoned for an interrupt while parked
+       and stored once after rte), ``i_irq_park`` (interrupts while threads
+       park on a store beside a load of the same TCM bank, whose write the
+       memory retries), and the data model's check in every run that no
+       write is performed beside a request not answered OK. A packet
+       answered ERROR takes its exception and does not park, so the ERROR
+       case has no parked packet for an interrupt to abandon. Memory writes
+       are not covered by a proof. ``flow_commit`` proves only that
+       ``req_ok_e1_o`` is low for a packet whose fault is known in E1, so
+       that no store request leaves it (``doc/formal.rst``, Commit
+       atomicity).
    * - 3
      - A load and a store to one word in one packet. If the store is served
        first, the replayed load sees the new value and the log depends on
