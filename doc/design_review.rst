@@ -284,14 +284,14 @@ budget faults found.
        enable and request-permission paths are named in the report of
        ``make synth``. A path that cannot keep its allowances is shortened in
        RTL.
-     - ``make synth`` of the sources before the two interrupt entry
-       changes: ``enable_operand`` keeps 1112.2 ps against 210 ps,
-       ``request_operand`` and ``request_address`` 1231.7 ps and 1290.9 ps
-       against 350 ps over five crossings, so no RTL change was needed.
-       ``doc/synthesis.rst`` gives these paths on the current sources.
-       ``make pnr`` of ``eel_flow``, ``eel_xu`` and ``eel_du`` with these
-       budgets meets setup and hold at both corners (WC setup +46.1 ps,
-       +122.4 ps and +162.8 ps).
+     - ``make synth`` of the current sources, where ``enable_operand`` has
+       1134.4 ps of slack against an allowance of 210 ps, and
+       ``request_operand`` and ``request_address`` have 1277.3 ps and
+       1321.7 ps against 350 ps over five crossings, so no RTL change was
+       needed (``doc/synthesis.rst``, Results). ``make pnr`` with the moved
+       port delays meets setup and hold at both corners in ``eel_xu`` and
+       ``eel_du`` (WC setup +87.9 ps and +131.3 ps). ``eel_flow`` has no
+       layout with the moved port delays yet.
    * - 23
      - The ``eel_flow`` enable path took about 280 ps in layout against a
        241 ps budget, about 55 ps of it in its two port buffers. A grant path
@@ -300,13 +300,13 @@ budget faults found.
      - medium
      - Each crossing keeps 70 ps (two port buffers and a short wire), and
        the budgets give each crossing 35 ps on either side.
-     - ``make synth`` of the sources before the two interrupt entry
-       changes: the grant keeps 672.5 ps against 140 ps and the ``eel_flow``
-       enable 1087.2 ps against 140 ps, and ``syn/budget.py`` lists no path
-       short of its allowances, as it does on the current sources.
-       ``make pnr`` of ``eel_fetch_issue``, ``eel_sched`` and ``eel_flow``
-       with these budgets meets setup and hold at both corners (WC setup
-       +69.9 ps, +91.9 ps and +46.1 ps).
+     - ``make synth`` of the current sources, where the grant has 836.2 ps
+       of slack against an allowance of 140 ps and the ``enable`` path
+       through ``eel_flow`` 1079.0 ps against 140 ps, and ``syn/budget.py`` lists no path short of
+       its allowances. ``make pnr`` of ``eel_fetch_issue`` with the moved
+       port delays meets setup and hold at both corners (WC setup
+       +32.6 ps). ``eel_sched`` and ``eel_flow`` have no layout with the
+       moved port delays yet.
    * - 24
      - With a clock uncertainty u in the SDC, the grant path is timed in
        three unit runs, each subtracting u, while ``make synth`` subtracts it
@@ -317,27 +317,36 @@ budget faults found.
        every boundary add up to it. Transition and load go only to bits wired
        to core ports, and ``syn/budget.py`` fails when the marked bits differ
        from those of the core timing.
-     - ``syn/budget.py`` (0 problems) and ``syn/synth.sh --check-budgets``
-       on the netlist of ``make synth``, in which every unit meets setup and
-       the hold misses at core inputs and on one ``eel_sched`` output are
-       left to layout (``doc/synthesis.rst``), and ``make synth-unit`` of
-       ``eel_sched`` on the sources before the two interrupt entry changes
-       (200.8 ps of setup slack). ``make pnr`` with these budgets meets
-       setup and hold at both corners in ``eel_du``, ``eel_ctl``, ``eel_xu``,
-       ``eel_flow``, ``eel_sched`` and ``eel_fetch_issue``. ``eel_bypass``,
-       ``eel_fetch`` and ``eel_regfile`` have not passed it yet.
+     - ``syn/budget.py`` (0 problems on the current sources) and
+       ``syn/synth.sh --check-budgets`` on the netlist of the run before the
+       own-turn rule, in which every unit meets setup and the hold misses of
+       ``eel_ctl`` (32 endpoints that core inputs reach through one or two
+       gates) are left to layout (``doc/synthesis.rst``, Results), and
+       ``make synth-unit`` of ``eel_sched`` with the entry micro-op behind a
+       wait and without the debug micro-op change (158.1 ps of setup
+       slack). ``make pnr`` with the moved port delays meets setup and hold
+       at both corners in ``eel_du``, ``eel_xu`` and ``eel_fetch_issue``.
+       ``eel_bypass`` fails the check that its corner timing agrees with
+       the flow's report, and ``eel_flow``, ``eel_sched``, ``eel_ctl``,
+       ``eel_fetch`` and ``eel_regfile`` have no layout with the moved port
+       delays yet.
    * - 25
      - ``eel_fetch`` laid out at two threads has a four-input grant select
-       with two queues per grant bit, while the full core has eight grant
-       sources and four queues. The select that missed by 205.6 ps in
+       with two queues per grant bit, while the full core has four queues
+       and selects among eight sources (the four queue heads, the
+       vector-buffer packet and the three micro-ops,
+       ``doc/microarchitecture.rst``, R-stage decode), where the review
+       counted six inputs. The select that missed by 205.6 ps in
        ``eel_sched`` would pass ``make pnr`` only in its small form.
      - medium
      - The S select, the micro-op builders and the R register are one module
        (``eel_fetch_issue``) that can be laid out alone at four threads
        beside a smaller ``eel_fetch``.
-     - ``make pnr`` of ``eel_fetch_issue`` alone at four threads meets setup
-       and hold at both corners (WC +69.9 ps of setup). The
-       one-thread ``eel_fetch`` beside it has not completed a layout.
+     - ``make pnr`` of ``eel_fetch_issue`` alone at four threads with the
+       moved port delays meets setup and hold at both corners (WC +32.6 ps
+       of setup). The one-thread ``eel_fetch`` beside it passed under the
+       earlier post-tree constraints (``doc/synthesis.rst``, Earlier
+       layouts) and has no layout with the moved port delays yet.
    * - 26
      - A per-path limit from a summary input of ``eel_sched`` to a grant
        output adds the ports' input and output delays, which those ports keep
@@ -347,11 +356,13 @@ budget faults found.
      - Every pass-through limit is written with the delays of its two ports
        and the uncertainty included, and ``syn/budget.py`` fails when a
        pass-through pair has no limit or more than one.
-     - ``syn/budget.py``, which finds each of the 3762 pass-through pairs of
-       ``eel_sched`` constrained exactly once, and ``make synth-unit`` of
-       ``eel_sched``.
-       ``make pnr`` of ``eel_sched`` with these budgets meets setup and hold
-       at both corners (WC +91.9 ps of setup).
+     - ``syn/budget.py``, which found each of the 3762 pass-through pairs
+       of ``eel_sched`` in the netlist of the closing synthesis (275516
+       cells) constrained exactly once. On the current sources it found 119
+       added pairs without a limit, which were then given limits, and it
+       finds no problem since (``doc/synthesis.rst``, Unit port budgets and
+       Results). ``make synth-unit`` of ``eel_sched`` as in row 24.
+       ``eel_sched`` has no layout with the moved port delays yet.
    * - 27
      - The net from ``eel_sched.grant_o[0]`` to ``eel_fetch.grant_i[0]`` has
        an output delay of 604 ps and an input delay of 1846 ps, cut for a
