@@ -141,8 +141,11 @@ endpoint is missing, and it reports the slack of each without failing on it.
        port alone, and ``eel_fetch`` at one thread beside its S select and R
        register alone at four threads.
      - ``make synth`` (cells per unit) and ``make pnr``, whose results are
-       given in ``doc/synthesis.rst`` (Layout). ``eel_regfile`` and ``eel_fetch`` have not
-       passed it at these sizes.
+       given in ``doc/synthesis.rst`` (Layout). With the moved port delays
+       of row 27, three of the nine units pass so far: ``eel_du``,
+       ``eel_xu`` and ``eel_fetch_issue``. ``eel_fetch`` at one thread passed
+       only under the earlier post-tree constraints, and ``eel_regfile`` at
+       two threads and 16 registers has not finished a layout.
    * - 13
      - Dynamic mode: a load writes R1 (usable at distance 4), a younger
        packet writes R1 only under a false predicate (distance 2). A
@@ -378,9 +381,11 @@ budget faults found.
        of it as an allowance for the skew between the reference flops of two
        units in the assembled core. ``syn/pnr_report.py`` fails a unit whose
        clock tree log lacks the hook's lines.
-     - ``make pnr`` on the moved delays (``doc/synthesis.rst``, Layout), and
-       the timing report of each unit, whose port and pass-through paths
-       show the moved delays and limits after the tree.
+     - ``make pnr`` on the moved delays (``doc/synthesis.rst``, Layout),
+       which three of the nine units pass so far (``eel_du``, ``eel_xu`` and
+       ``eel_fetch_issue``). ``eel_fetch`` passed only under the earlier
+       constraints. The timing report of each unit laid out shows the moved
+       delays and limits on its port and pass-through paths after the tree.
    * - 28
      - Interleaved mode, thread 1 ready in every own turn. An entry micro-op
        of thread 0 selected in thread 1's turn, the reserved thread's entry
