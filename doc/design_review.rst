@@ -264,7 +264,7 @@ functional fault was found in packet removal at the grant, the vector buffer
 against the queue head, injected micro-ops, pop against restart, or a mode
 change at the grant, and the directed ``c_grant_``, ``a_grant_`` and
 ``i_grant_`` cases run each of them in both modes. Rows 22 to 26 are the
-budget faults found.
+budget faults that the review found.
 
 .. list-table::
    :header-rows: 1
@@ -366,6 +366,29 @@ budget faults found.
        finds no problem since (``doc/synthesis.rst``, Unit port budgets and
        Results). ``make synth-unit`` of ``eel_sched`` as in row 24.
        ``eel_sched`` has no layout with the moved port delays yet.
+
+Later faults
+------------
+
+Two more faults were found after that review. Row 27 was found in the
+constraints that the unit layouts apply after the clock tree, on the grant
+net between ``eel_sched`` and ``eel_fetch``, and is checked by ``make pnr``
+with the moved port delays, whose report fails a unit without the post-tree
+hook. Row 28 is a functional fault, found against the rule that only a
+thread's own state and the answers to its own accesses may cost it an own
+turn in interleaved mode, and is checked by the per-turn bound of the
+``t_turn_`` cases and by ``TurnOwnerIssues`` and ``EntryOwnTurn`` in every
+run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - 27
      - The net from ``eel_sched.grant_o[0]`` to ``eel_fetch.grant_i[0]`` has
        an output delay of 604 ps and an input delay of 1846 ps, cut for a
