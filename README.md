@@ -77,11 +77,11 @@ sources where that document gives earlier ones.
 
 | Target | Measured | Measured by |
 |---|---|---|
-| Issue bound: a ready, reserved thread issues at least once every four cycles in both modes, under random load and retries from the other threads, proved and measured (*Requirements*, Targets) | 4 cycles in both modes (`m_resv`, 644 intervals in each mode); proved by `sched_resv` | `make measure`, `make formal` (`doc/formal.rst`) |
-| Interrupt latency: at most 12 cycles from the assertion of a reserved thread's line to its first handler packet issuing, worst case over random traffic (*Requirements*, Targets) | 12 cycles, the worst of 36 interrupts (18 in each mode, `i_irq_latency`, mean 7.8 in interleaved and 7.2 in dynamic mode). The worst case worked out in `doc/microarchitecture.rst` (Interrupts and debug access) is 12 cycles in both modes, and `IrqLatency` checks it in every run. The worst measured was 9 cycles while an entry micro-op could take another thread's turn, which interleaved mode no longer allows | `make measure` |
-| MAC utilization: four threads running a 16-bit FIR with TCM hits sustain at least 90% of eight MACs per cycle (*Requirements*, Targets) | 93.7% (`k_fir`, 32 taps and 256 outputs per thread, interleaved), with no bank-conflict retry | `make measure` |
-| Dynamic-mode speedup: one thread running dependent ALU-only packets reaches at least 1.8 times its interleaved packet rate (*Requirements*, Targets) | 2.00 (`m_dyn_chain`) | `make measure` |
-| Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make measure` |
+| Issue bound: a ready, reserved thread issues at least once every four cycles in both modes, under random load and retries from the other threads, proved and measured (*Requirements*, Targets) | 4 cycles in both modes (`m_resv`, 644 intervals in each mode); proved by `sched_resv` | `make test`, `make formal` (`doc/formal.rst`) |
+| Interrupt latency: at most 12 cycles from the assertion of a reserved thread's line to its first handler packet issuing, worst case over random traffic (*Requirements*, Targets) | 12 cycles, the worst of 36 interrupts (18 in each mode, `i_irq_latency`, mean 7.8 in interleaved and 7.2 in dynamic mode). The worst case worked out in `doc/microarchitecture.rst` (Interrupts and debug access) is 12 cycles in both modes, and `IrqLatency` checks it in every run. The worst measured was 9 cycles while an entry micro-op could take another thread's turn, which interleaved mode no longer allows | `make test` |
+| MAC utilization: four threads running a 16-bit FIR with TCM hits sustain at least 90% of eight MACs per cycle (*Requirements*, Targets) | 93.7% (`k_fir`, 32 taps and 256 outputs per thread, interleaved), with no bank-conflict retry | `make test` |
+| Dynamic-mode speedup: one thread running dependent ALU-only packets reaches at least 1.8 times its interleaved packet rate (*Requirements*, Targets) | 2.00 (`m_dyn_chain`) | `make test` |
+| Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make test` |
 | Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +25.8 ps, 0 of 23975 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load | `make synth` (`doc/synthesis.rst`) |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. With the port delays kept after the clock tree, three of the nine layout units pass at both corners: `eel_du`, `eel_xu` and `eel_fetch_issue` (worst setup +32.6 ps at WC in `eel_fetch_issue`, worst hold +5.3 ps at BC in `eel_du`). `eel_bypass` is routed with no DRC violation and non-negative slack but fails the check that the corner timing agrees with the flow's report. `eel_flow`, `eel_sched` and `eel_ctl` had not finished, `eel_fetch` was not laid out again, and `eel_regfile` at two threads and 16 registers has not finished a layout in two attempts (the second stopped in its first detailed-routing pass, +41.4 ps of setup at WC after global routing) | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
 | Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | On the netlist of the current sources (281673 cells) `k_sad` in mode 0 passes against the ISS and the NumPy model, and `i_irq_latency` in both modes had no verdict when this was written. On the netlist of 277394 cells of the sources before the own-turn rule, 16 runs, 15 with a verdict, all passing: the twelve of the list before the interrupt and control cases were added (`k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, `soak_9` and `four_threads` in both modes, ten with data and fetch retries, with bank conflicts, L2 misses and lock retries, 55 minutes with two jobs), `i_irq_latency` in mode 1 (reserved thread 0, 18 interrupt entries placed in the ISS replay from its writes), `a_step` in both modes (seven steps with PC and registers read after each) and `a_debug_regs` in mode 0 (halt at the wait, whole window read, four window writes). `i_irq_latency` in mode 0 was stopped by hand after 12 minutes without a verdict, and `a_debug_regs` in mode 1 was not run. Every control output known after reset | `make gatesim` (the twelve runs of the list before the interrupt and control cases were added, then the runs of `i_irq_latency` and `a_step` with `dv/gate/run.py --only` and `a_debug_regs` with `--case`, `doc/synthesis.rst`) |
@@ -100,8 +100,9 @@ sources where that document gives earlier ones.
 | Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | 2760 new programs, 360 in eighteen shapes and 2400 in twenty (streaming loops with post-increment, `mux`, `combine` and predicate logic added), 23880 runs, 3 failed, all 13-cycle `IrqLatency` stops of the two forms fixed since (a `wait` in the cycle after the rise, and a line dropped before its entry). The three failing programs passed all their runs on the sources before the own-turn rule of interleaved mode, and no soak has been run since that rule. No run differed from the ISS, hung or showed an X. The earlier campaigns (1600 and 133 programs, each with one such failure) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=8000000 SOAK_SEEDS=180` twice and `make soak SOAK_FIRST=8100000 SOAK_SEEDS=200` in twelve steps, the reruns with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
 | CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 85.7 minutes on the final sources from a fresh clone with an empty HOME, on eight cores shared with three layout runs and two gate-level simulations; 49 minutes on two cores on the sources before the last interrupt and debug changes | `.ci/run` |
 
-The four performance figures are those of the `RESULT` lines of `make test`
-in the `.ci/run` on the final sources. The stage-by-stage slack of
+The four performance figures and the fairness report are those of the
+`RESULT` lines of `make test` in the last `.ci/run` on the current sources,
+which `dv/tb/README.rst` (Measurements) records. The stage-by-stage slack of
 `make synth`, the per-unit layout figures and the gate-level cycle counts are
 in `doc/synthesis.rst`, and the earlier soak campaigns in `dv/tb/README.rst`.
 
