@@ -270,9 +270,12 @@ runs, with the tools already installed. The whole of `.ci/run` on the
 sources before the last interrupt and debug changes (736 top-level results,
 12 of them known issues), from a fresh clone with an empty HOME and pinned to
 two cores with `taskset`, took 49 minutes beside layout runs on the other
-cores of the machine. On the final sources (802 top-level results, 3 of them
-known issues) it passed in 32.5 minutes from a fresh clone with an empty
-HOME on all eight cores of a machine shared with layout and gate-level runs,
-and it has not been timed on two cores. The longest chain of `make
+cores of the machine. On the current sources it passed in 85.7 minutes from
+a fresh clone with an empty HOME, on eight cores shared with three layout runs
+and two gate-level simulations: lint, the 8 unit suites, 846 top-level
+results passed with none failed and none known, elab, 4 of 4 proofs,
+coverage of 795 of 795 lines and 875 of 878 branches with all 50 cover
+points hit, and 29 mutants killed with row 9 surviving as recorded
+equivalent. It has not been timed on two cores. The longest chain of `make
 test` and `make coverage` is the register file unit testbench, whose two
 configurations each build and then run 100,000 cycles one after the other.
