@@ -218,12 +218,11 @@ Results
 -------
 
 All proofs use ``NUM_THREADS`` = 2. The register file uses ``NUM_GPRS`` = 8.
-The figures below were taken on the RTL of commit ``e72e9f1``, which holds the
-entry micro-op behind a wait of the reserved thread (``entry_wait_q`` and
-``wait_done_q`` in ``eel_sched``), the debug micro-op kept through a doom and a
-redirect, and the refused window accesses behind a start or step. Run times
-are wall times of ``make formal JOBS=2``, which runs two proofs at a time, on a
-development machine shared with other jobs.
+The figures below are from ``make formal`` in the last ``.ci/run`` on the
+current sources (commit ``2c3046c``), with the own-turn rule of interleaved
+mode. Run times are wall times with up to eight proofs at a time
+(``FORMAL_JOBS=8``), on an eight-core machine shared with layout and
+gate-level runs.
 
 .. list-table::
    :header-rows: 1
@@ -236,29 +235,31 @@ development machine shared with other jobs.
    * - ``sched_resv``
      - smtbmc yices
      - k-induction, depth 12
-     - 8 s
+     - 43 s
      - pass
    * - ``sched_scoreboard``
      - abc pdr
      - unbounded
-     - 37 s
+     - 116 s
      - pass
    * - ``regfile_commit``
      - smtbmc bitwuzla
      - k-induction, depth 8
-     - 25 s
+     - 101 s
      - pass
    * - ``flow_commit``
      - smtbmc yices
      - k-induction, depth 6
-     - 2 s
+     - 14 s
      - pass
 
 The register-file depth is 8 because the first W packet after reset is in
 step 5, so a shallower base case would never see a commit.
 
-``formal/run.sh --faults``, which ``make`` has no target for, was run on the
-same sources. Every planted fault below makes its proof fail.
+``formal/run.sh --faults``, which ``make`` has no target for, was last run on
+commit ``e72e9f1``, before the own-turn rule, and every planted fault below
+made its proof fail. ``eel_sched`` and the scheduler harness have changed
+since, and the faults have not been run on the current sources.
 
 .. list-table::
    :header-rows: 1

@@ -265,12 +265,18 @@ tests are spread over the units as follows: 10 rows in ``decode``, 6 in ``xu``,
 shared machine, and every baseline passed. After row 4 was treated, a second full
 run took 727 s, with every baseline passing again, and exited with status 0.
 The run after the area changes took 435 s with two jobs beside layout runs,
-and ``python3 dv/mutants/equiv.py`` proved row 9 equivalent again. The latest
+and ``python3 dv/mutants/equiv.py`` proved row 9 equivalent again. The next
 run, ``make mutants JOBS=2``, was made on the RTL of commit ``e72e9f1`` after
 the entry micro-op behind a wait, the kept debug micro-op and the refused
 window accesses. It took 480 s with two jobs beside a layout and a synthesis
 run, every baseline passed, and ``python3 dv/mutants/equiv.py 9`` proved row 9
-equivalent on the changed ``eel_ctl``.
+equivalent on the changed ``eel_ctl``. ``make mutants`` in the last
+``.ci/run`` on the current sources (commit ``2c3046c``, with the own-turn
+rule) took 480 s with eight jobs on a shared machine, and every baseline
+passed. Row 9 survived again. ``eel_ctl`` has changed since ``e72e9f1``, and
+its equivalence has not been proved again on the current ``eel_ctl``. The run
+prints ``(waived)`` beside row 9 because its waiver column holds the note of
+the equivalence.
 
 .. list-table::
    :header-rows: 1
@@ -311,6 +317,11 @@ equivalent on the changed ``eel_ctl``.
      - 29
      - 1 (row 9, equivalent, proved again on the changed ``eel_ctl``), none
        waived
+     - 0
+   * - full run in ``.ci/run`` on the current sources (commit ``2c3046c``)
+     - 29
+     - 1 (row 9, recorded equivalent, not proved again on the current
+       ``eel_ctl``), none waived
      - 0
 
 Survivors
