@@ -129,6 +129,13 @@ unit, which the layout item below does not meet.
   machine to itself for several hours. `eel_fetch` at one thread was not laid
   out again. `eel_fetch` and `eel_regfile` are laid out at reduced sizes
   only.
+- CI takes longer than its aim. The requirements aim at half an hour for
+  `.ci/run` once coverage, formal and mutants are part of it, and the last
+  run on the current sources took 85.7 minutes on eight cores shared with
+  three layout runs and two gate-level simulations (`.ci/run`). Most of the
+  time goes to `make coverage` (2556 s), which runs the unit suites and the
+  whole top-level suite again on instrumented builds, and to the top-level
+  suite of `make test` (1391 s, 846 results).
 - `PC` can read with bits 1:0 set. `rte` and a loop back edge jump to ELR,
   SA0 or SA1 as written, while `jumpr` clears the two bits, so a thread whose
   ELR, SA0 or SA1 was written with them set and that is halted behind such a
