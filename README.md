@@ -221,8 +221,10 @@ unit, which the layout item below does not meet.
 
 The tests need Verilator 5, slang, Yosys with `read_slang`, gcc, make and
 Python 3 with NumPy, and SymbiYosys with yices and bitwuzla for the proofs.
-The CI entry point `.ci/run` installs the Debian packages that are missing and
-runs the test command:
+The CI entry point `.ci/run` installs verilator, yosys, gcc, make, ccache,
+python3 and NumPy from Debian when they are missing, and stops with an error
+when slang, SymbiYosys, yices or bitwuzla is missing. It then runs the test
+command:
 
 ```
 make lint test elab formal coverage mutants
