@@ -414,9 +414,10 @@ which came from ``eel_sched``. ``eel_flow`` holds about 3000 flops, of which
 the running and the committed loop registers take 1024 and the PC, ELR, SSR
 and CAUSE of the four threads 512. Cell counts of units that did not change
 move by up to a few hundred cells between runs. ``eel_fetch`` grew from 85884
-to 90198 cells in the run after the scheduler began to read the head-valid
-and memop bits of its queues for the own-turn rule, with no change of its
-own. The cause was not analysed.
+cells in the run of the sources before the own-turn rule (277394 cells in
+all) to 90198 in the run of the current sources, after the scheduler began to
+read the head-valid and memop bits of its queues for that rule, with no
+change of its own. The cause was not analysed.
 
 .. list-table::
    :header-rows: 1
@@ -764,7 +765,9 @@ routing, and ``synth`` or ``floorplan`` to check the set-up of a unit.
      - 7945
    * - ``eel_fetch``
      - ``NUM_THREADS`` = 1
-     - 35158 (84563 in the full core at four threads)
+     - 35158 (in the full core at four threads 90198 in ``make synth`` of
+       the current sources, 84563 in the run with the interrupt entry
+       changes, whose netlist had 275577 cells)
    * - ``eel_sched``, ``eel_flow``, ``eel_ctl``
      - ``NUM_THREADS`` = 4
      - 3863, 20998, 6851
