@@ -38,7 +38,19 @@ endpoint is missing, and it reports the slack of each without failing on it.
      - high
      - The memory decides both ports together and performs a write only when
        neither request is retried or answered ERROR.
-     - ``c_store_beside_miss``, ``i_store_park`` (interrupt while parked)
+     - ``c_store_beside_miss`` and ``store_l2`` (a store beside an L2 miss
+       and beside a load answered ERROR, in both port orders), ``i_store_park``
+       (a store beside an L2 miss, abandoned for an interrupt while parked
+       and stored once after rte), ``i_irq_park`` (interrupts while threads
+       park on a store beside a load of the same TCM bank, whose write the
+       memory retries), and the data model's check in every run that no
+       write is performed beside a request not answered OK. A packet
+       answered ERROR takes its exception and does not park, so the ERROR
+       case has no parked packet for an interrupt to abandon. Memory writes
+       are not covered by a proof. ``flow_commit`` proves only that
+       ``req_ok_e1_o`` is low for a packet whose fault is known in E1, so
+       that no store request leaves it (``doc/formal.rst``, Commit
+       atomicity).
    * - 3
      - A load and a store to one word in one packet. If the store is served
        first, the replayed load sees the new value and the log depends on
@@ -99,9 +111,12 @@ endpoint is missing, and it reports the slack of each without failing on it.
        ignored, and the thread hung.
      - medium
      - A thread records its wake from the cycle its requests leave in E2.
-     - Wakes sent early, late and spuriously in every injected run,
-       ``c_load_burst``, and the lost-wake check of the model runs
-       ``protocol`` and ``replay``
+     - Early and late wakes of retried data requests in every run with
+       injected data retries and in any run with a bank conflict or L2 miss,
+       and spurious wakes in the runs with ``swake`` set (among them seeds 11,
+       12 and 13 of every case). The runs of seed 14 and of ``m_fetch_fair``
+       inject fetch retries only. ``c_load_burst``, and the lost-wake check of
+       the model runs ``protocol`` and ``replay``
    * - 10
      - Single step of a packet whose two ports meet on one bank halted the
        thread after the park, so every step repeated the first pass.
@@ -126,8 +141,11 @@ endpoint is missing, and it reports the slack of each without failing on it.
        port alone, and ``eel_fetch`` at one thread beside its S select and R
        register alone at four threads.
      - ``make synth`` (cells per unit) and ``make pnr``, whose results are
-       given in ``doc/synthesis.rst`` (Layout). ``eel_regfile`` and ``eel_fetch`` have not
-       passed it at these sizes.
+       given in ``doc/synthesis.rst`` (Layout). With the moved port delays
+       of row 27, three of the nine units pass so far: ``eel_du``,
+       ``eel_xu`` and ``eel_fetch_issue``. ``eel_fetch`` at one thread passed
+       only under the earlier post-tree constraints, and ``eel_regfile`` at
+       two threads and 16 registers has not finished a layout.
    * - 13
      - Dynamic mode: a load writes R1 (usable at distance 4), a younger
        packet writes R1 only under a false predicate (distance 2). A
@@ -246,7 +264,7 @@ functional fault was found in packet removal at the grant, the vector buffer
 against the queue head, injected micro-ops, pop against restart, or a mode
 change at the grant, and the directed ``c_grant_``, ``a_grant_`` and
 ``i_grant_`` cases run each of them in both modes. Rows 22 to 26 are the
-budget faults found.
+budget faults that the review found.
 
 .. list-table::
    :header-rows: 1
@@ -269,14 +287,14 @@ budget faults found.
        enable and request-permission paths are named in the report of
        ``make synth``. A path that cannot keep its allowances is shortened in
        RTL.
-     - ``make synth`` of the sources before the two interrupt entry
-       changes: ``enable_operand`` keeps 1112.2 ps against 210 ps,
-       ``request_operand`` and ``request_address`` 1231.7 ps and 1290.9 ps
-       against 350 ps over five crossings, so no RTL change was needed.
-       ``doc/synthesis.rst`` gives these paths on the current sources.
-       ``make pnr`` of ``eel_flow``, ``eel_xu`` and ``eel_du`` with these
-       budgets meets setup and hold at both corners (WC setup +46.1 ps,
-       +122.4 ps and +162.8 ps).
+     - ``make synth`` of the current sources, where ``enable_operand`` has
+       1134.4 ps of slack against an allowance of 210 ps, and
+       ``request_operand`` and ``request_address`` have 1277.3 ps and
+       1321.7 ps against 350 ps over five crossings, so no RTL change was
+       needed (``doc/synthesis.rst``, Results). ``make pnr`` with the moved
+       port delays meets setup and hold at both corners in ``eel_xu`` and
+       ``eel_du`` (WC setup +87.9 ps and +131.3 ps). ``eel_flow`` has no
+       layout with the moved port delays yet.
    * - 23
      - The ``eel_flow`` enable path took about 280 ps in layout against a
        241 ps budget, about 55 ps of it in its two port buffers. A grant path
@@ -285,13 +303,13 @@ budget faults found.
      - medium
      - Each crossing keeps 70 ps (two port buffers and a short wire), and
        the budgets give each crossing 35 ps on either side.
-     - ``make synth`` of the sources before the two interrupt entry
-       changes: the grant keeps 672.5 ps against 140 ps and the ``eel_flow``
-       enable 1087.2 ps against 140 ps, and ``syn/budget.py`` lists no path
-       short of its allowances, as it does on the current sources.
-       ``make pnr`` of ``eel_fetch_issue``, ``eel_sched`` and ``eel_flow``
-       with these budgets meets setup and hold at both corners (WC setup
-       +69.9 ps, +91.9 ps and +46.1 ps).
+     - ``make synth`` of the current sources, where the grant has 836.2 ps
+       of slack against an allowance of 140 ps and the ``enable`` path
+       through ``eel_flow`` 1079.0 ps against 140 ps, and ``syn/budget.py`` lists no path short of
+       its allowances. ``make pnr`` of ``eel_fetch_issue`` with the moved
+       port delays meets setup and hold at both corners (WC setup
+       +32.6 ps). ``eel_sched`` and ``eel_flow`` have no layout with the
+       moved port delays yet.
    * - 24
      - With a clock uncertainty u in the SDC, the grant path is timed in
        three unit runs, each subtracting u, while ``make synth`` subtracts it
@@ -302,27 +320,36 @@ budget faults found.
        every boundary add up to it. Transition and load go only to bits wired
        to core ports, and ``syn/budget.py`` fails when the marked bits differ
        from those of the core timing.
-     - ``syn/budget.py`` (0 problems) and ``syn/synth.sh --check-budgets``
-       on the netlist of ``make synth``, in which every unit meets setup and
-       the hold misses at core inputs and on one ``eel_sched`` output are
-       left to layout (``doc/synthesis.rst``), and ``make synth-unit`` of
-       ``eel_sched`` on the sources before the two interrupt entry changes
-       (200.8 ps of setup slack). ``make pnr`` with these budgets meets
-       setup and hold at both corners in ``eel_du``, ``eel_ctl``, ``eel_xu``,
-       ``eel_flow``, ``eel_sched`` and ``eel_fetch_issue``. ``eel_bypass``,
-       ``eel_fetch`` and ``eel_regfile`` have not passed it yet.
+     - ``syn/budget.py`` (0 problems on the current sources) and
+       ``syn/synth.sh --check-budgets`` on the netlist of the run before the
+       own-turn rule, in which every unit meets setup and the hold misses of
+       ``eel_ctl`` (32 endpoints that core inputs reach through one or two
+       gates) are left to layout (``doc/synthesis.rst``, Results), and
+       ``make synth-unit`` of ``eel_sched`` with the entry micro-op behind a
+       wait and without the debug micro-op change (158.1 ps of setup
+       slack). ``make pnr`` with the moved port delays meets setup and hold
+       at both corners in ``eel_du``, ``eel_xu`` and ``eel_fetch_issue``.
+       ``eel_bypass`` fails the check that its corner timing agrees with
+       the flow's report, and ``eel_flow``, ``eel_sched``, ``eel_ctl``,
+       ``eel_fetch`` and ``eel_regfile`` have no layout with the moved port
+       delays yet.
    * - 25
      - ``eel_fetch`` laid out at two threads has a four-input grant select
-       with two queues per grant bit, while the full core has eight grant
-       sources and four queues. The select that missed by 205.6 ps in
+       with two queues per grant bit, while the full core has four queues
+       and selects among eight sources (the four queue heads, the
+       vector-buffer packet and the three micro-ops,
+       ``doc/microarchitecture.rst``, R-stage decode), where the review
+       counted six inputs. The select that missed by 205.6 ps in
        ``eel_sched`` would pass ``make pnr`` only in its small form.
      - medium
      - The S select, the micro-op builders and the R register are one module
        (``eel_fetch_issue``) that can be laid out alone at four threads
        beside a smaller ``eel_fetch``.
-     - ``make pnr`` of ``eel_fetch_issue`` alone at four threads meets setup
-       and hold at both corners (WC +69.9 ps of setup). The
-       one-thread ``eel_fetch`` beside it has not completed a layout.
+     - ``make pnr`` of ``eel_fetch_issue`` alone at four threads with the
+       moved port delays meets setup and hold at both corners (WC +32.6 ps
+       of setup). The one-thread ``eel_fetch`` beside it passed under the
+       earlier post-tree constraints (``doc/synthesis.rst``, Earlier
+       layouts) and has no layout with the moved port delays yet.
    * - 26
      - A per-path limit from a summary input of ``eel_sched`` to a grant
        output adds the ports' input and output delays, which those ports keep
@@ -332,11 +359,36 @@ budget faults found.
      - Every pass-through limit is written with the delays of its two ports
        and the uncertainty included, and ``syn/budget.py`` fails when a
        pass-through pair has no limit or more than one.
-     - ``syn/budget.py``, which finds each of the 3762 pass-through pairs of
-       ``eel_sched`` constrained exactly once, and ``make synth-unit`` of
-       ``eel_sched``.
-       ``make pnr`` of ``eel_sched`` with these budgets meets setup and hold
-       at both corners (WC +91.9 ps of setup).
+     - ``syn/budget.py``, which found each of the 3762 pass-through pairs
+       of ``eel_sched`` in the netlist of the closing synthesis (275516
+       cells) constrained exactly once. On the current sources it found 119
+       added pairs without a limit, which were then given limits, and it
+       finds no problem since (``doc/synthesis.rst``, Unit port budgets and
+       Results). ``make synth-unit`` of ``eel_sched`` as in row 24.
+       ``eel_sched`` has no layout with the moved port delays yet.
+
+Later faults
+------------
+
+Two more faults were found after that review. Row 27 was found in the
+constraints that the unit layouts apply after the clock tree, on the grant
+net between ``eel_sched`` and ``eel_fetch``, and is checked by ``make pnr``
+with the moved port delays, whose report fails a unit without the post-tree
+hook. Row 28 is a functional fault, found against the rule that only a
+thread's own state and the answers to its own accesses may cost it an own
+turn in interleaved mode, and is checked by the per-turn bound of the
+``t_turn_`` cases and by ``TurnOwnerIssues`` and ``EntryOwnTurn`` in every
+run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - 27
      - The net from ``eel_sched.grant_o[0]`` to ``eel_fetch.grant_i[0]`` has
        an output delay of 604 ps and an input delay of 1846 ps, cut for a
@@ -352,9 +404,11 @@ budget faults found.
        of it as an allowance for the skew between the reference flops of two
        units in the assembled core. ``syn/pnr_report.py`` fails a unit whose
        clock tree log lacks the hook's lines.
-     - ``make pnr`` on the moved delays (``doc/synthesis.rst``, Layout), and
-       the timing report of each unit, whose port and pass-through paths
-       show the moved delays and limits after the tree.
+     - ``make pnr`` on the moved delays (``doc/synthesis.rst``, Layout),
+       which three of the nine units pass so far (``eel_du``, ``eel_xu`` and
+       ``eel_fetch_issue``). ``eel_fetch`` passed only under the earlier
+       constraints. The timing report of each unit laid out shows the moved
+       delays and limits on its port and pass-through paths after the tree.
    * - 28
      - Interleaved mode, thread 1 ready in every own turn. An entry micro-op
        of thread 0 selected in thread 1's turn, the reserved thread's entry
