@@ -137,8 +137,12 @@ def route_figures(logs, reports):
 def corner_figures(args, unit, work, build, tcl=CORNER_TCL):
     script = build / f"{unit}_corners.tcl"
     script.write_text(tcl)
+    # The corner run is kept to one thread. At the flow's default of one
+    # thread per core it missed pass-through paths of eel_bypass and gave
+    # +75.2 ps of setup and +85.8 ps of hold, where one thread and the flow's
+    # final report give +8.4 ps and +38.7 ps.
     command = ["make", "-s", "-C", args.flow_home, f"DESIGN_CONFIG={ROOT / 'syn' / 'config.mk'}",
-               f"WORK_HOME={work}", f"EEL_TOP={unit}", "EEL_LAYOUT=1", "run",
+               f"WORK_HOME={work}", f"EEL_TOP={unit}", "EEL_LAYOUT=1", "NUM_CORES=1", "run",
                f"RUN_SCRIPT={script}", "RUN_LOG_NAME_STEM=7_corners"]
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     (build / f"{unit}_corners.log").write_text(result.stdout)
