@@ -115,6 +115,15 @@ def finish_figures(text):
         if len(lines) != 1 or not re.fullmatch(pattern, lines[0].strip()):
             raise ReportError(f"unparsed line in section {name} of 6_finish.rpt: {lines}")
         figures[name] = float(re.fullmatch(pattern, lines[0].strip()).group(1))
+
+    # worst hold path of each path group, over both corners
+    name = "report_checks -path_delay min"
+    if name not in blocks:
+        raise ReportError(f"6_finish.rpt has no section {name}")
+    slacks = re.findall(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)\s*$", "\n".join(blocks[name]), re.M)
+    if not slacks:
+        raise ReportError(f"no slack in section {name} of 6_finish.rpt")
+    figures["worst_hold"] = min(float(slack) for slack in slacks)
     return figures
 
 
@@ -333,6 +342,10 @@ def unit_report(args, unit):
     if not math.isclose(worst, finish["report_worst_slack"], abs_tol=1.0):
         problems.append(f"corner timing {worst:.1f} ps disagrees with 6_finish.rpt "
                         f"{finish['report_worst_slack']:.1f} ps")
+    worst = min(corners[(corner, "min")][0] for corner in CORNERS)
+    if not math.isclose(worst, finish["worst_hold"], abs_tol=1.0):
+        problems.append(f"corner hold timing {worst:.1f} ps disagrees with 6_finish.rpt "
+                        f"{finish['worst_hold']:.1f} ps")
     return rows, problems
 
 
