@@ -115,6 +115,15 @@ def finish_figures(text):
         if len(lines) != 1 or not re.fullmatch(pattern, lines[0].strip()):
             raise ReportError(f"unparsed line in section {name} of 6_finish.rpt: {lines}")
         figures[name] = float(re.fullmatch(pattern, lines[0].strip()).group(1))
+
+    # worst hold path of each path group, over both corners
+    name = "report_checks -path_delay min"
+    if name not in blocks:
+        raise ReportError(f"6_finish.rpt has no section {name}")
+    slacks = re.findall(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)\s*$", "\n".join(blocks[name]), re.M)
+    if not slacks:
+        raise ReportError(f"no slack in section {name} of 6_finish.rpt")
+    figures["worst_hold"] = min(float(slack) for slack in slacks)
     return figures
 
 
@@ -137,8 +146,12 @@ def route_figures(logs, reports):
 def corner_figures(args, unit, work, build, tcl=CORNER_TCL):
     script = build / f"{unit}_corners.tcl"
     script.write_text(tcl)
+    # The corner run is kept to one thread. At the flow's default of one
+    # thread per core it missed pass-through paths of eel_bypass and gave
+    # +75.2 ps of setup and +85.8 ps of hold, where one thread and the flow's
+    # final report give +8.4 ps and +38.7 ps.
     command = ["make", "-s", "-C", args.flow_home, f"DESIGN_CONFIG={ROOT / 'syn' / 'config.mk'}",
-               f"WORK_HOME={work}", f"EEL_TOP={unit}", "EEL_LAYOUT=1", "run",
+               f"WORK_HOME={work}", f"EEL_TOP={unit}", "EEL_LAYOUT=1", "NUM_CORES=1", "run",
                f"RUN_SCRIPT={script}", "RUN_LOG_NAME_STEM=7_corners"]
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     (build / f"{unit}_corners.log").write_text(result.stdout)
@@ -329,6 +342,10 @@ def unit_report(args, unit):
     if not math.isclose(worst, finish["report_worst_slack"], abs_tol=1.0):
         problems.append(f"corner timing {worst:.1f} ps disagrees with 6_finish.rpt "
                         f"{finish['report_worst_slack']:.1f} ps")
+    worst = min(corners[(corner, "min")][0] for corner in CORNERS)
+    if not math.isclose(worst, finish["worst_hold"], abs_tol=1.0):
+        problems.append(f"corner hold timing {worst:.1f} ps disagrees with 6_finish.rpt "
+                        f"{finish['worst_hold']:.1f} ps")
     return rows, problems
 
 
