@@ -916,7 +916,7 @@ of slack, 30 ps of it from the smaller uncertainty.
 corner. The flow's own final report gives the worst corner only, so the script
 also loads the final database with its extracted parasitics
 (``6_final.odb``, ``6_final.spef``) through the flow's ``run`` target and
-times each corner on its own. It takes the worst path of each corner and
+times each corner on its own, with OpenSTA on one thread. It takes the worst path of each corner and
 check, then lists only the endpoints at or below zero slack, because listing
 every endpoint of a unit with thousands of pass-through limits
 (``eel_bypass``) took longer than its layout. It names up to five failing
@@ -929,8 +929,16 @@ paths per corner and check. A unit fails when:
 * the detailed router reports a DRC violation, or a net is not routed,
 * slew, capacitance or fanout limits are violated,
 * setup or hold slack is negative at either corner,
-* the worst setup slack of the corner run differs from the final report by
-  more than 1 ps.
+* the worst setup or hold slack of the corner run differs from the final
+  report by more than 1 ps.
+
+The corner timing runs on one thread because with one thread per core it
+missed pass-through paths of ``eel_bypass``. On the same ``6_final.odb``,
+``6_final.spef`` and written ``6_final.sdc`` it found no path from
+``w_i[244]`` to ``value_o[28]`` and gave +75.2 ps of setup at WC and +85.8 ps
+of hold at BC, where one thread gives +8.4 ps on that pair and +38.7 ps of hold,
+as the flow's final report does. The units laid out before this change were
+timed again with the one-thread report.
 
 A run stopped after ``synth`` or ``floorplan`` always fails the report,
 because it is neither routed nor timed. After ``floorplan`` the report also
@@ -1012,26 +1020,20 @@ corner timing agrees with the flow's final report.
      - WC
      - 5712
      - 491.1
-     - +75.2
-     - +177.4
-     - Fail (timings disagree)
+     - +8.4
+     - +119.4
+     - Pass
    * - ``eel_bypass``
      - BC
      - 5712
      - 491.1
-     - +262.8
-     - +85.8
-     - Fail (timings disagree)
+     - +186.7
+     - +38.7
+     - Pass
 
-``eel_bypass`` is routed with no DRC violation and meets setup and hold in
-both timings, but the report fails it. The flow's final report gives
-+8.4 ps of setup at WC, on the pass-through limit from ``w_i[244]`` to
-``value_o[28]``, whose 2523 ps are the written limit of 2493 ps moved by
-30 ps. The corner timing, which loads the written ``6_final.sdc`` and the
-extracted parasitics again, finds no path from ``w_i[244]`` to
-``value_o[28]`` and gives +75.2 ps on another pair. The written SDC holds the
-moved limit and delays of that pair. The cause of the difference was not
-found, so the unit is not counted as passing.
+The worst setup path of ``eel_bypass`` is the pass-through limit from
+``w_i[244]`` to ``value_o[28]``, whose 2523 ps are the written limit of
+2493 ps moved by 30 ps after the clock tree.
 
 ``eel_regfile`` at two threads and 16 registers has still not finished a
 layout. Its second layout, at 35% utilization and a placement density of
