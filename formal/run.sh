@@ -14,6 +14,7 @@ proofs=(
   "sched_scoreboard eel_sched.sby scoreboard"
   "regfile_commit eel_regfile.sby"
   "flow_commit eel_flow.sby"
+  "ctl_irq_next eel_ctl.sby"
 )
 
 # proof name, file, original text, planted text
