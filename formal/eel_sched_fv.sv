@@ -112,6 +112,28 @@ module eel_sched_fv
     end
   end
 
+  // request flag of the next cycle
+  // eel_sched holds the reserved thread's memop first pass on irq_next_i, and
+  // the bound is judged on the request that follows, so the flag must name the
+  // next cycle's request as eel_ctl forms it (proof ctl_irq_next).
+  logic [MaxThreads-1:0] irq_next_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      irq_next_q <= '0;
+    end else begin
+      irq_next_q <= irq_next_i;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int t = 0; t < MaxThreads; t++) begin
+        assume (irq_req_i[t].valid == irq_next_q[t]);
+      end
+    end
+  end
+
   // cycle count and turn
   cycle_t cycle_q;
   tid_t   turn;
@@ -433,12 +455,17 @@ module eel_sched_fv
 
   // reserved thread, judged one cycle later when its packet is in R
   // An interrupt entry micro-op is not counted as an issue, and cycles with an
-  // interrupt pending or in flight are left to the latency check, as is a
-  // memop first pass held in the cycle before its request arrives.
+  // interrupt pending or in flight are left to the latency check. An own turn
+  // with a memop head and IE set is left out only when the thread's own
+  // request arrives in the next cycle, because the entry hold keeps that turn
+  // for the entry micro-op.
   tid_t resv;
   logic head_present;
   logic head_memop;
-  logic eligible;
+  logic ready;
+  logic ready_q;
+  logic entry_due;
+  logic entry_due_q;
   logic eligible_q;
   logic resv_en_q;
   tid_t resv_q;
@@ -453,32 +480,35 @@ module eel_sched_fv
     // the scheduler takes the vector buffer in place of the queue head
     head_present = u_dut.vec_sel[resv] ? vec_ready_i : head_valid_i[resv];
     head_memop   = u_dut.vec_sel[resv] ? vec_sum_i.has_memop : head_sum_i[resv].has_memop;
-    eligible = sched_cfg_i.resv_en && int'(resv) < NumThreads && cfg_age == 2'd3 &&
-               state[resv] == TS_RUNNING && head_present &&
-               !redirect_hit[resv] && !wdec_hit[resv] &&
-               !halt_pending_q[resv] && !run_ctl_i.halt[resv] &&
-               !stepping_q[resv] && !wait_in_flight[resv] &&
-               !(irq_req_i[resv].valid && irq_ie_i[resv]) &&
-               !(irq_next_i[resv] && irq_ie_i[resv] && head_memop) && !irq_in_flight[resv];
+    ready = sched_cfg_i.resv_en && int'(resv) < NumThreads && cfg_age == 2'd3 &&
+            state[resv] == TS_RUNNING && head_present &&
+            !redirect_hit[resv] && !wdec_hit[resv] &&
+            !halt_pending_q[resv] && !run_ctl_i.halt[resv] &&
+            !stepping_q[resv] && !wait_in_flight[resv] &&
+            !(irq_req_i[resv].valid && irq_ie_i[resv]) && !irq_in_flight[resv];
+    entry_due = turn == resv && head_memop && irq_ie_i[resv];
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      eligible_q <= 1'b0;
-      resv_en_q  <= 1'b0;
-      resv_q     <= '0;
-      turn_q     <= '0;
-      missed_q   <= '0;
+      ready_q     <= 1'b0;
+      entry_due_q <= 1'b0;
+      resv_en_q   <= 1'b0;
+      resv_q      <= '0;
+      turn_q      <= '0;
+      missed_q    <= '0;
     end else begin
-      eligible_q <= eligible;
-      resv_en_q  <= sched_cfg_i.resv_en;
-      resv_q     <= resv;
-      turn_q     <= turn;
-      missed_q   <= missed;
+      ready_q     <= ready;
+      entry_due_q <= entry_due;
+      resv_en_q   <= sched_cfg_i.resv_en;
+      resv_q      <= resv;
+      turn_q      <= turn;
+      missed_q    <= missed;
     end
   end
 
   always_comb begin
+    eligible_q  = ready_q && !(entry_due_q && irq_req_i[resv_q].valid);
     entered     = entry.valid && entry.tid == resv_q;
     entered_pkt = entered && !entry.irq;
     missed      = (eligible_q && !entered_pkt) ? missed_q + 1'b1 : '0;
