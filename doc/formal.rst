@@ -1,13 +1,14 @@
 Formal proofs
 =============
 
-Three properties are proved with SymbiYosys on the units that own them. Each
-harness instantiates one unit with two threads, leaves every input free that the
-unit does not get from a proven source, and adds auxiliary registers (a cycle
-count, shadow stage copies, reference state) so that every assertion is one
-expression. The RTL is read with ``SYNTHESIS`` defined, which leaves out its
-concurrent SVA. The same properties are written as concurrent SVA in the RTL
-and run in the Verilator tests.
+Three properties are proved with SymbiYosys on the units that own them,
+together with the request flag of ``eel_ctl`` that the reservation bound rests
+on. Each harness instantiates one unit with two threads, leaves every input
+free that the unit does not get from a proven source, and adds auxiliary
+registers (a cycle count, shadow stage copies, reference state) so that every
+assertion is one expression. The RTL is read with ``SYNTHESIS`` defined, which
+leaves out its concurrent SVA. The same properties are written as concurrent
+SVA in the RTL and run in the Verilator tests.
 
 ``make formal`` runs ``formal/run.sh``, which writes each proof to
 ``build/formal/<name>`` (``FORMAL_BUILD``), runs as many proofs at a time as
@@ -36,10 +37,13 @@ grant places in R.
      - free per thread, any summary
    * - ``vec_ready_i``, ``vec_sum_i``
      - free, any summary
-   * - ``redirect_i``, ``wake_i``, ``run_ctl_i``, ``sched_cfg_i``
+   * - ``redirect_i``, ``wake_i``, ``dmem_req_i``, ``run_ctl_i``, ``sched_cfg_i``
      - free
-   * - ``irq_req_i``, ``irq_ie_i``, ``dbg_i``
+   * - ``irq_next_i``, ``irq_ie_i``, ``dbg_i``
      - free
+   * - ``irq_req_i``
+     - free line, valid bit equal to ``irq_next_i`` of the last cycle (low in
+       the first cycle after reset)
    * - ``wdec_i``
      - constrained to the packet that left W in the last cycle
    * - ``rst_ni``
@@ -87,16 +91,26 @@ The reserved thread is eligible in a cycle when all of the following hold:
 * no halt is pending and it is not single-stepping,
 * no packet of it with ``is_wait`` is in flight or waiting for its decision,
 * no interrupt is pending for it and no entry micro-op of it is in flight,
-* its head is not a memop first pass held because its request arrives in the
-  next cycle (``irq_next_i``) with IE set,
+* it is not its own turn with a memop at its head and IE set while its own
+  request arrives in the next cycle,
 * the scheduling configuration has not changed in this or the three previous
   cycles.
 
 The last rule is needed because a packet issued under the previous
 configuration, in a turn that was not its own, may still be within distance 4
 and hold the first own turn. Interrupt cycles are left to the interrupt
-latency check, and so is the cycle before a request arrives, in which the
-thread holds its own memop first pass for the entry.
+latency check.
+
+The memop rule leaves out exactly the own turn that the entry hold of
+``eel_sched_irq`` gives to the entry micro-op. In other turns the hold costs
+the thread nothing, so those cycles still count. Because each cycle is judged
+one cycle later, the rule is written on the arrival of the thread's own request
+and not on ``irq_next_i``, on which ``eel_sched`` holds. A flag raised without
+the thread's own request, for example by a line routed to another thread, is
+then a missed own turn. The proof therefore needs the flag to be the valid bit
+of the next cycle's request, which is assumed here and proved on ``eel_ctl``
+(Request flag). Without that assumption the proof fails on exactly such a
+flag.
 
 The harness counts consecutive eligible cycles without an issue and asserts
 that the count stays below 4. An issue is a packet of the thread in the R-stage
@@ -104,7 +118,9 @@ record one cycle later, which includes the write micro-op of a memop and
 excludes an entry micro-op. The harness also asserts that an eligible cycle in
 the thread's own turn issues.
 In simulation, ``eel_sched`` checks the same rules with ``ResvBound``,
-``ResvEligibleIssues``, ``ResvNotForeignTurn`` and ``ResvTurnKept``.
+``ResvEligibleIssues``, ``ResvNotForeignTurn`` and ``ResvTurnKept``. These
+leave out every cycle with ``irq_next_i``, IE and a memop head, in any turn,
+which with the flag formed by ``eel_ctl`` is the same own turn.
 
 The same proof asserts the thread state after a committed wait, other than
 on the first pass of a memop. In the next cycle the thread is not RUNNING
@@ -179,6 +195,18 @@ core guarantees that no request leaves from a packet whose fault is known in
 E1, and the scheduler rule proved above keeps every store behind the W stage
 of all older packets of its thread.
 
+Request flag
+------------
+
+``formal/eel_ctl_fv.sv`` drives every input of ``eel_ctl`` freely and asserts
+that, for every thread, the valid bit of ``irq_req_o`` equals ``irq_next_o``
+of the last cycle, and that ``irq_next_o`` is low for a thread that does not
+exist. A flag is thus never raised without a request of its own thread in
+the next cycle.
+The assertions of ``eel_sched``, ``TurnOwnerIssues`` included, take the flag
+as it comes, and in simulation only the ``eel_ctl`` unit testbench compares it
+with the routed lines.
+
 Assumptions
 -----------
 
@@ -199,6 +227,9 @@ Each assumption is a guarantee of another unit or of the decoder.
    * - scheduler
      - ``is_wait`` of the registered decision is set only on a commit of a
        packet that holds a wait.
+   * - scheduler
+     - The valid bit of each thread's request equals ``irq_next_i`` of the
+       last cycle (proved on ``eel_ctl``).
    * - register file, flow
      - ``pipe_i`` advances one stage per cycle and can only lose packets.
    * - flow
@@ -218,12 +249,11 @@ Results
 -------
 
 All proofs use ``NUM_THREADS`` = 2. The register file uses ``NUM_GPRS`` = 8.
-The figures below were taken on the RTL of commit ``e72e9f1``, which holds the
-entry micro-op behind a wait of the reserved thread (``entry_wait_q`` and
-``wait_done_q`` in ``eel_sched``), the debug micro-op kept through a doom and a
-redirect, and the refused window accesses behind a start or step. Run times
-are wall times of ``make formal JOBS=2``, which runs two proofs at a time, on a
-development machine shared with other jobs.
+The figures below were taken on the RTL of commit ``c444694``, which holds the
+own turns of interleaved mode, the entry holds of ``eel_sched_irq`` and the
+memop hold that counts only a thread whose access met another thread's lock.
+Run times are wall times of ``make formal JOBS=2``, which runs two proofs at a
+time, on a development machine shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -236,26 +266,33 @@ development machine shared with other jobs.
    * - ``sched_resv``
      - smtbmc yices
      - k-induction, depth 12
-     - 8 s
+     - 48 s
      - pass
    * - ``sched_scoreboard``
      - abc pdr
      - unbounded
-     - 37 s
+     - 209 s
      - pass
    * - ``regfile_commit``
      - smtbmc bitwuzla
      - k-induction, depth 8
-     - 25 s
+     - 175 s
      - pass
    * - ``flow_commit``
      - smtbmc yices
      - k-induction, depth 6
-     - 2 s
+     - 9 s
+     - pass
+   * - ``ctl_irq_next``
+     - smtbmc yices
+     - k-induction, depth 8
+     - 4 s
      - pass
 
 The register-file depth is 8 because the first W packet after reset is in
-step 5, so a shallower base case would never see a commit.
+step 5, so a shallower base case would never see a commit. The request-flag
+depth is 8 because a line is pending only after a write of IRQ_ENABLE over the
+control port, which a base case of four steps does not reach.
 
 ``formal/run.sh --faults``, which ``make`` has no target for, was run on the
 same sources. Every planted fault below makes its proof fail.
@@ -282,6 +319,12 @@ same sources. Every planted fault below makes its proof fail.
      - a committed wait moves the thread to WAITING with an entry micro-op
        behind it
      - a thread not RUNNING after a wait with an entry micro-op in flight
+   * - ``sched_resv``
+     - ``eel_sched_irq.sv``
+     - the reserved thread's entry hold follows the request flag of any
+       thread, so a request of another thread holds its memop first pass
+     - an eligible own turn without an issue, with only the other thread's
+       request arriving in the next cycle
    * - ``sched_scoreboard``
      - ``eel_sched_issue.sv``
      - the E2 stage is left out of the hazard check
@@ -294,6 +337,11 @@ same sources. Every planted fault below makes its proof fail.
      - ``eel_flow_commit.sv``
      - a RETRY no longer blocks commit
      - a commit with RETRY on a port
+   * - ``ctl_irq_next``
+     - ``eel_ctl.sv``
+     - ``irq_next_o`` ignores the target of a line, so a line routed to one
+       thread raises every thread's flag
+     - a flag without a request of its thread in the next cycle
 
 The scoreboard proof covers exactly the writes that packets declare in their
 masks. An interrupt entry micro-op declares none, although eel_flow writes
