@@ -266,22 +266,22 @@ time, on a development machine shared with other jobs.
    * - ``sched_resv``
      - smtbmc yices
      - k-induction, depth 12
-     - 48 s
+     - 44 s
      - pass
    * - ``sched_scoreboard``
      - abc pdr
      - unbounded
-     - 209 s
+     - 158 s
      - pass
    * - ``regfile_commit``
      - smtbmc bitwuzla
      - k-induction, depth 8
-     - 175 s
+     - 127 s
      - pass
    * - ``flow_commit``
      - smtbmc yices
      - k-induction, depth 6
-     - 9 s
+     - 8 s
      - pass
    * - ``ctl_irq_next``
      - smtbmc yices
