@@ -118,9 +118,10 @@ record one cycle later, which includes the write micro-op of a memop and
 excludes an entry micro-op. The harness also asserts that an eligible cycle in
 the thread's own turn issues.
 In simulation, ``eel_sched`` checks the same rules with ``ResvBound``,
-``ResvEligibleIssues``, ``ResvNotForeignTurn`` and ``ResvTurnKept``. These
-leave out every cycle with ``irq_next_i``, IE and a memop head, in any turn,
-which with the flag formed by ``eel_ctl`` is the same own turn.
+``ResvEligibleIssues``, ``ResvNotForeignTurn`` and ``ResvTurnKept``. Their
+memop rule takes ``irq_next_i`` in place of the request that follows and also
+leaves out the other turns. With a correct flag they leave out the same own
+turns as the proof.
 
 The same proof asserts the thread state after a committed wait, other than
 on the first pass of a memop. In the next cycle the thread is not RUNNING
