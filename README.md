@@ -93,7 +93,7 @@ sources where that document gives earlier ones.
 | Cells of `eel_flow`: 15000 | 21527, over | `make synth` |
 | Cells of `eel_ctl`: 8000 | 7104 | `make synth` |
 | Cells of the full core with the trace off: about 240000 | 281673, over | `make synth` |
-| Proofs at two threads and reduced register counts of the reservation bound, the scoreboard and commit atomicity (*Requirements*, Verification and sign-off) | 4 of 4 proofs pass (two threads, eight registers in the register file) on the current sources. Each of the six planted faults made its proof fail on commit `e72e9f1`, before the own-turn rule (`formal/run.sh --faults`), and the faults have not been run since | `make formal` (`doc/formal.rst`) |
+| Proofs at two threads and reduced register counts of the reservation bound, the scoreboard and commit atomicity (*Requirements*, Verification and sign-off) | 5 of 5 proofs pass on the current sources (two threads, eight registers in the register file), the fifth proving that the interrupt request flag of `eel_ctl`, on which the reservation bound's one left-out turn depends, is the valid bit of the next cycle's request. Each of the eight planted faults makes its proof fail | `make formal`, `formal/run.sh --faults` (`doc/formal.rst`) |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (795 points), branches 99.7% (875 of 878; the saturation of a request age that only feeds the `IrqLatency` assertion, and two interrupt-entry arms that the own-turn rule of interleaved mode put out of reach of the current cases), all 38 test-plan and 12 RTL cover points hit, on the final RTL | `make coverage` (`doc/coverage.rst`) |
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed and row 9 survived, none waived, on the current sources. Row 9 was proved equivalent with eqy on commit `e72e9f1`, and not yet again on the changed `eel_ctl` | `make mutants` (`doc/mutants.rst`) |
 | Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 28 of 28 runs give their expected result, the registered W decision, the reserved thread's interrupt entry and the entry hold included | `make model` (`doc/models.rst`) |
@@ -238,7 +238,7 @@ make lint test elab formal coverage mutants
 | `make model` | The Murphi models (needs the Debian package `rumur`), outside CI |
 | `make measure` | Only the measurement runs, printing one `RESULT` line each |
 | `make soak SOAK_FIRST=N SOAK_SEEDS=M` | M random programs from seed N in more shapes (memops, memops of several threads on shared words, XU operations, duplex packets, nested and register-counted loops, circular and bit-reversed addressing, calls nested three deep, interrupts, streaming loops with post-increment, `mux`, `combine` and predicate logic, one to four threads), each run in both modes with injection, control traffic and resets and compared with the ISS (`dv/tb/README.rst`), outside CI |
-| `make formal` | SymbiYosys proofs at two threads and eight registers of the reservation bound, the scoreboard and commit atomicity (`doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs at two threads and eight registers of the reservation bound, the scoreboard, commit atomicity and the interrupt request flag (`doc/formal.rst`) |
 | `make coverage` | Line, branch and cover-point coverage over the unit and top-level tests (`doc/coverage.rst`) |
 | `make mutants` | The mutation table of one-line RTL faults, each planted in a copy of the RTL (`doc/mutants.rst`) |
 | `make synth` | Synthesis of the full-size core on ASAP7 with the trace off and timing at the slow corner (`doc/synthesis.rst`), outside CI |
