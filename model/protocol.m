@@ -17,6 +17,11 @@ const
 
   STREAK_BOUND : 1;
 
+  -- interleaved mode, in which the memop hold counts only a woken thread
+  -- whose last access met another thread's lock
+  INTERLEAVED : false;
+  LOCK_MET_AT_DECISION : false;
+
   -- interrupt requests of the reserved thread per run
   ENTRY_IRQS : 1;
   ENTRY_HOLD : true;
@@ -67,6 +72,7 @@ type
     replay : boolean;
     woken : boolean;
     wake_rec : boolean;
+    met_lock : boolean;
     sent : array [port_t] of boolean;
     row1 : row_t;
     done : array [port_t] of boolean;
@@ -220,6 +226,9 @@ begin
   else
     streak[t] := 0;
   end;
+  if INTERLEAVED then
+    core[t].met_lock := lock_retry;
+  end;
 
   if any_retry & !lock_retry & (CONFLICT_WAKE | exists p : port_t do random[p] & req[p].valid end) then
     wake_out[t] := true;
@@ -277,6 +286,21 @@ end;
 
 -- core side
 
+function woken_for_hold(u : tid_t) : boolean;
+begin
+  return core[u].woken
+         | (!HOLD_WAITS_FOR_REGISTERED_PARK & core[u].wake_rec
+            & (core[u].st = TS_PARKING | (HOLD_SEES_EARLY_WAKE & core[u].st = TS_WAIT)));
+end;
+
+function counts_for_hold(u : tid_t) : boolean;
+begin
+  -- the lock met in E2 is known from E3, before the answer
+  return woken_for_hold(u)
+         & (!INTERLEAVED
+            | (core[u].met_lock & (!LOCK_MET_AT_DECISION | core[u].st != TS_WAIT)));
+end;
+
 function held(t : tid_t) : boolean;
 begin
   if !HOLD_RULE | t = RESERVED then
@@ -285,12 +309,7 @@ begin
   if HOLD_EXEMPTS_REPLAY & core[t].woken then
     return false;
   end;
-  return exists u : tid_t do
-    u != t
-    & (core[u].woken
-       | (!HOLD_WAITS_FOR_REGISTERED_PARK & core[u].wake_rec
-          & (core[u].st = TS_PARKING | (HOLD_SEES_EARLY_WAKE & core[u].st = TS_WAIT))))
-  end;
+  return exists u : tid_t do u != t & counts_for_hold(u) end;
 end;
 
 function entry_held(t : tid_t) : boolean;
@@ -320,6 +339,7 @@ begin
   alias c : core[t] do
     clear_entry(t);
     c.replay := false;
+    c.met_lock := false;
     undefine c.row1;
     if c.pc = 2 then
       c.pc := 0;
@@ -345,6 +365,7 @@ begin
     undefine c.row1;
     c.woken := false;
     c.wake_rec := false;
+    c.met_lock := false;
     c.st := TS_READY;
   end;
 
@@ -567,6 +588,7 @@ begin
     core[t].replay := false;
     core[t].woken := false;
     core[t].wake_rec := false;
+    core[t].met_lock := false;
     for p : port_t do
       core[t].done[p] := false;
       undefine rsp[t][p];
@@ -642,6 +664,13 @@ cover "entry hold stops a memop first pass"
   RESERVED = NO_THREAD | ENTRY_IRQS = 0 | !ENTRY_HOLD
   | exists t : tid_t do
       entry_held(t) & core[t].st = TS_READY & core[t].pc = 0 & !held(t)
+    end;
+
+cover "woken thread that met no lock holds no memop first pass"
+  !INTERLEAVED
+  | exists t : tid_t do
+      t != RESERVED & core[t].st = TS_READY & core[t].pc = 0 & !core[t].woken & !held(t)
+      & exists u : tid_t do u != t & woken_for_hold(u) & !counts_for_hold(u) end
     end;
 
 cover "entry abandons a parked or woken packet"

@@ -27,6 +27,9 @@ runs=(
   "protocol_no_conflict_wake|protocol|no lost wake|CONFLICT_WAKE : false;"
   "protocol_no_entry_hold|protocol|pass|RESERVED : 1;ENTRY_HOLD : false;"
   "protocol_streak_kept_on_abandon|protocol|lock starvation bound|RESERVED : 1;STREAK_KEPT_ON_ABANDON : true;"
+  "protocol_interleaved|protocol|pass|INTERLEAVED : true;"
+  "protocol_interleaved_spurious|protocol|pass|INTERLEAVED : true;SPURIOUS_WAKE : true;"
+  "protocol_interleaved_lock_late|protocol|lock starvation bound|INTERLEAVED : true;LOCK_MET_AT_DECISION : true;"
   "replay|replay|pass|"
   "replay_no_lock|replay|pass|LOCK_THREAD : false;"
   "replay_spurious|replay|pass|SPURIOUS_WAKE : true;"
@@ -86,7 +89,7 @@ done
 wait
 
 failures=0
-printf '%-34s %-10s %8s %6s  %s\n' run result states time detail
+printf '%-40s %-10s %8s %6s  %s\n' run result states time detail
 for entry in "${runs[@]}"; do
   IFS='|' read -r name model expect constants <<<"$entry"
   log="$build/$name.log"
@@ -113,7 +116,7 @@ for entry in "${runs[@]}"; do
   fi
 
   [[ $result == FAIL ]] && failures=$((failures + 1))
-  printf '%-34s %-10s %8s %5ss  %s\n' "$name" "$result" "${states:-?}" "$time" "$detail"
+  printf '%-40s %-10s %8s %5ss  %s\n' "$name" "$result" "${states:-?}" "$time" "$detail"
 done
 
 if ((failures)); then
