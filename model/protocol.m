@@ -38,7 +38,7 @@ type
   streak_t : 0..STREAK_BOUND+1;
 
   code_t : enum { RSP_OK, RSP_RETRY };
-  irq_t : enum { IRQ_IDLE, IRQ_DUE, IRQ_SENT };
+  irq_t : enum { IRQ_IDLE, IRQ_NEXT, IRQ_DUE, IRQ_SENT };
 
   state_t : enum {
     TS_READY,
@@ -312,15 +312,27 @@ begin
   return exists u : tid_t do u != t & counts_for_hold(u) end;
 end;
 
+-- the reserved thread's own hold before its request, and in dynamic mode the
+-- hold of the thread whose turn follows it
 function entry_held(t : tid_t) : boolean;
 begin
-  return ENTRY_HOLD & RESERVED != NO_THREAD & irq = IRQ_DUE
-         & t = (RESERVED + 1) % NUM_THREADS;
+  if RESERVED = NO_THREAD then
+    return false;
+  end;
+  if t = RESERVED then
+    return irq = IRQ_NEXT;
+  end;
+  return ENTRY_HOLD & !INTERLEAVED & irq = IRQ_DUE & t = (RESERVED + 1) % NUM_THREADS;
+end;
+
+function request_pending() : boolean;
+begin
+  return irq = IRQ_DUE | irq = IRQ_SENT;
 end;
 
 function issue_stopped(t : tid_t) : boolean;
 begin
-  return t = RESERVED & irq != IRQ_IDLE;
+  return t = RESERVED & request_pending();
 end;
 
 procedure clear_entry(t : tid_t);
@@ -461,7 +473,7 @@ ruleset t : tid_t do
         end;
       end;
 
-      if retried & t = RESERVED & irq != IRQ_IDLE then
+      if retried & t = RESERVED & request_pending() then
         -- the packet takes the entry in its own W instead of parking
         assert store_count[t] = 0 "store performed by a parking packet";
         abandon(t);
@@ -542,13 +554,21 @@ end;
 
 -- interrupt entry of the reserved thread
 
-rule "interrupt request"
+-- the request of the next cycle, as irq_next_o shows it
+rule "interrupt line"
   RESERVED != NO_THREAD & irq = IRQ_IDLE & irqs_left > 0
   & exists t : tid_t do t = RESERVED & core[t].st != TS_DONE end
 ==>
 begin
-  irq := IRQ_DUE;
+  irq := IRQ_NEXT;
   irqs_left := irqs_left - 1;
+end;
+
+rule "interrupt request"
+  irq = IRQ_NEXT
+==>
+begin
+  irq := IRQ_DUE;
 end;
 
 ruleset t : tid_t do
@@ -661,9 +681,15 @@ liveness "interrupt entry is taken"
 
 -- the covers are met trivially in runs that cannot reach them
 cover "entry hold stops a memop first pass"
-  RESERVED = NO_THREAD | ENTRY_IRQS = 0 | !ENTRY_HOLD
+  RESERVED = NO_THREAD | ENTRY_IRQS = 0 | !ENTRY_HOLD | INTERLEAVED
   | exists t : tid_t do
-      entry_held(t) & core[t].st = TS_READY & core[t].pc = 0 & !held(t)
+      t != RESERVED & entry_held(t) & core[t].st = TS_READY & core[t].pc = 0 & !held(t)
+    end;
+
+cover "reserved thread holds its memop first pass before its request"
+  RESERVED = NO_THREAD | ENTRY_IRQS = 0
+  | exists t : tid_t do
+      t = RESERVED & entry_held(t) & core[t].st = TS_READY & core[t].pc = 0
     end;
 
 cover "woken thread that met no lock holds no memop first pass"
@@ -682,7 +708,7 @@ cover "entry abandons a parked or woken packet"
 
 cover "packet takes the entry in its own W"
   RESERVED = NO_THREAD | ENTRY_IRQS = 0
-  | (irq != IRQ_IDLE
+  | (request_pending()
      & exists t : tid_t do
          t = RESERVED & core[t].st = TS_WAIT
          & exists p : port_t do rsp[t][p].valid & rsp[t][p].code = RSP_RETRY end

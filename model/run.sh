@@ -28,6 +28,8 @@ runs=(
   "protocol_no_entry_hold|protocol|pass|RESERVED : 1;ENTRY_HOLD : false;"
   "protocol_streak_kept_on_abandon|protocol|lock starvation bound|RESERVED : 1;STREAK_KEPT_ON_ABANDON : true;"
   "protocol_interleaved|protocol|pass|INTERLEAVED : true;"
+  "protocol_interleaved_reserved|protocol|pass|RESERVED : 1;INTERLEAVED : true;"
+  "protocol_interleaved_reserved_spurious|protocol|pass|RESERVED : 1;INTERLEAVED : true;SPURIOUS_WAKE : true;"
   "protocol_interleaved_spurious|protocol|pass|INTERLEAVED : true;SPURIOUS_WAKE : true;"
   "protocol_interleaved_lock_late|protocol|lock starvation bound|INTERLEAVED : true;LOCK_MET_AT_DECISION : true;"
   "replay|replay|pass|"
