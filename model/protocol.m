@@ -24,6 +24,7 @@ const
 
   -- interrupt requests of the reserved thread per run
   ENTRY_IRQS : 1;
+  REQUEST_HOLD : true;
   ENTRY_HOLD : true;
   STREAK_KEPT_ON_ABANDON : false;
 
@@ -320,7 +321,7 @@ begin
     return false;
   end;
   if t = RESERVED then
-    return irq = IRQ_NEXT;
+    return REQUEST_HOLD & irq = IRQ_NEXT;
   end;
   return ENTRY_HOLD & !INTERLEAVED & irq = IRQ_DUE & t = (RESERVED + 1) % NUM_THREADS;
 end;
@@ -687,7 +688,7 @@ cover "entry hold stops a memop first pass"
     end;
 
 cover "reserved thread holds its memop first pass before its request"
-  RESERVED = NO_THREAD | ENTRY_IRQS = 0
+  RESERVED = NO_THREAD | ENTRY_IRQS = 0 | !REQUEST_HOLD
   | exists t : tid_t do
       t = RESERVED & entry_held(t) & core[t].st = TS_READY & core[t].pc = 0
     end;

@@ -25,6 +25,7 @@ runs=(
   "protocol_unlock_wake_late|protocol|lock starvation bound|UNLOCK_WAKE_PROMPT : false;"
   "protocol_hold_on_replay|protocol|deadlock|HOLD_EXEMPTS_REPLAY : false;"
   "protocol_no_conflict_wake|protocol|no lost wake|CONFLICT_WAKE : false;"
+  "protocol_no_request_hold|protocol|pass|RESERVED : 1;REQUEST_HOLD : false;"
   "protocol_no_entry_hold|protocol|pass|RESERVED : 1;ENTRY_HOLD : false;"
   "protocol_streak_kept_on_abandon|protocol|lock starvation bound|RESERVED : 1;STREAK_KEPT_ON_ABANDON : true;"
   "protocol_interleaved|protocol|pass|INTERLEAVED : true;"
