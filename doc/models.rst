@@ -14,11 +14,12 @@ models are not part of CI.
 
 Each run sets model constants by replacing their lines in a copy of the model.
 The design runs must find no error. The other runs switch one rule off or
-break it on purpose, and must fail with the named property. The one exception
-is ``protocol_no_entry_hold``, which must find no error for the reason given
-under Interrupt entry. A cover that is never met counts as an error in rumur,
-so a run that must find no error also fails when a cover is missed. Logs with
-the full counterexample traces are left in ``build/model/<run>.log``, and
+break it on purpose, and must fail with the named property. The exceptions
+are ``protocol_no_request_hold`` and ``protocol_no_entry_hold``, which must
+find no error for the reason given under Interrupt entry. A cover that is
+never met counts as an error in rumur, so a run that must find no error also
+fails when a cover is missed. Logs with the full counterexample traces are
+left in ``build/model/<run>.log``, and
 ``model/cycles.py <log>`` prints a replay-model trace as one line per cycle
 (thread state, the packet in each stage with its port answers, the bank lock
 and the registered decision).
@@ -61,12 +62,14 @@ the W decision and the registered park of the next cycle, and the other
 thread can act between them. A wake that arrives between the requests and the
 registered park is recorded for the packet. The hold counts a thread as woken
 from the step its wake is recorded, whether the packet is still waiting for
-its answers, has been decided in W or is parked. This is the hold of dynamic
-mode. In interleaved mode the RTL counts only a woken thread whose parked
-access met another thread's lock, which the model does not separate. The
-starvation bound is not changed by it, because a thread that meets a lock is
-counted from its wake until it re-issues, and holds the new first passes of
-the other threads as in the model.
+its answers, has been decided in W or is parked. In dynamic mode every woken
+thread counts. In interleaved mode (``INTERLEAVED``) only a woken thread whose
+last requests met the other thread's lock counts, as the RTL finds it from the
+banks of the data requests in E2. The model records the meeting when the
+requests are served, so a wake recorded while the packet still waits for its
+answers counts at once. The RTL also counts a request that meets a lock-read
+which was itself retried. The model leaves that case out, because the
+dynamic-mode runs already count every woken thread and find no error.
 
 The model checks:
 
@@ -86,9 +89,13 @@ The model checks:
 * memop starvation: a thread is blocked during at most ``STREAK_BOUND`` lock
   holds in a row by a non-reserved owner,
 * interrupt entry: from every state the pending interrupt of the reserved
-  thread can still be taken (liveness), and three covers must be met, a memop
-  first pass stopped by the entry hold alone, an entry that abandons a parked
-  or woken packet, and a packet that takes the entry in its own W.
+  thread can still be taken (liveness), and four covers must be met, a memop
+  first pass of the next thread stopped by the entry hold alone, a memop first
+  pass of the reserved thread stopped by the request hold, an entry that
+  abandons a parked or woken packet, and a packet that takes the entry in its
+  own W,
+* interleaved mode: a cover must be met in which a memop first pass is free to
+  issue while the other thread is woken but met no lock.
 
 With the hold rule on, the bound is 1. A thread that meets the lock is never
 blocked by a second hold before one of its attempts finds the bank free.
@@ -97,39 +104,46 @@ Interrupt entry
 ~~~~~~~~~~~~~~~
 
 In runs with a reserved thread, that thread gets one interrupt request per run
-(``ENTRY_IRQS``) at any step before it finishes, with IE set. From the request
-until the entry is taken it issues nothing. The entry micro-op is sent when
+(``ENTRY_IRQS``) at any step before it finishes, with IE set. The request is
+announced one step before it arrives, as ``irq_next_o`` shows it one cycle
+early, and in that step the reserved thread's memop first pass is held (the
+request hold, ``REQUEST_HOLD``). From the arrival of the request until the
+entry is taken the thread issues nothing. The entry micro-op is sent when
 the thread has no memop first pass in flight and is not waiting for its write
 pass. Sending it abandons a parked packet, or a woken packet that has not been
 re-issued, which clears the replay entry and the woken state. A packet of the
-thread that is answered RETRY while the request is pending takes the entry in
+thread that is answered RETRY after the request has arrived takes the entry in
 its own W instead of parking. The handler makes no access, and the thread then
 fetches the interrupted packet again.
 
-From the request until the micro-op is sent, the memop first passes of the
-thread after the reserved one in turn order are held (the entry hold,
-``ENTRY_HOLD``). The RTL applies this hold in dynamic mode only, and the model
-has no modes. The entry hold also applies to the woken re-issue of a parked
-first pass, which the memop hold exempts.
+In dynamic mode, from the arrival of the request until the micro-op is sent,
+the memop first passes of the thread after the reserved one in turn order are
+held as well (the entry hold, ``ENTRY_HOLD``). Interleaved mode has no entry
+hold, because its micro-op takes only turns of its own thread. Both holds
+also apply to the woken re-issue of a parked first pass, which the memop hold
+exempts.
 
-The entry hold is placed in the protocol model because it is a hold on memop
-first passes between threads, next to the memop hold, and only the protocol
-model has two threads, a reserved thread and the memop hold. The replay model
-has one core thread and no turns. The protocol model checks that the hold
-always ends, that it cannot deadlock with the memop hold, and that the memory
-rules and the starvation bound still hold when an entry abandons a packet.
+The holds are placed in the protocol model because they are holds on memop
+first passes, next to the memop hold, and only the protocol model has two
+threads, a reserved thread and the memop hold. The replay model has one core
+thread and no turns. The protocol model checks that the holds always end,
+that they cannot deadlock with the memop hold, and that the memory rules and
+the starvation bound still hold when an entry abandons a packet.
 
-The hold leaves the turn after the reserved thread's turn to the reserved
-micro-op in dynamic mode, which can shorten the entry. The 12-cycle bound does
-not rest on it (microarchitecture document, Interrupts and debug access), and
-neither model has turns or a cycle count. With the hold off,
-``protocol_no_entry_hold`` reaches the same states as ``protocol_reserved`` and
-finds no error, because every order of steps that the hold forbids is also
-reached by raising the request after the first pass.
-A property stating that no first pass of the next thread issues while the
-micro-op is due would only restate the rule, so none was added. The 12-cycle
-bound is asserted by ``IrqLatency`` of ``eel_sched`` (microarchitecture
-document, Interrupts and debug access).
+The request hold keeps the reserved thread's write pass off the own turn that
+the micro-op needs, and the 12-cycle bound rests on it. The entry hold leaves
+the turn after the reserved thread's turn to the reserved micro-op in dynamic
+mode, which can shorten the entry, and the bound does not rest on it
+(microarchitecture document, Interrupts and debug access). Neither model has
+turns or a cycle count, and the request hold of the model can last any number
+of steps where the RTL holds for one cycle. With either hold off,
+``protocol_no_request_hold`` and ``protocol_no_entry_hold`` reach the same
+states as ``protocol_reserved`` and find no error, because every order of
+steps that a hold forbids is also reached by raising the request at another
+step. A property stating that no held first pass issues would only restate
+the rules, so none was added. The 12-cycle bound is asserted by
+``IrqLatency`` of ``eel_sched`` (microarchitecture document, Interrupts and
+debug access).
 
 Neither model has branches, E1 redirects or the owed redirect of
 ``eel_flow``, so neither represents an entry micro-op doomed by an owed
@@ -245,9 +259,13 @@ Results
 States are those of the search with one thread. Time is the wall-clock time
 of the whole run (rumur 2025.02.02, the C compiler and the search), with two
 runs in parallel on the eight-core build machine while other jobs kept its
-load average between 10 and 13. The search alone takes at most 34 seconds
-(``protocol_reserved_spurious``). The runs that were in the table before the
-interrupt entry was added give the same state counts as before.
+load average between 16 and 17. The search alone takes at most 113 seconds
+(``protocol_interleaved_reserved_spurious``), which also needs the most
+memory, 61 MB. The runs without a reserved thread give the same state counts as
+before the interleaved mode was added to the model. The runs with one reach
+more states, because the request now takes two steps, and the state counts
+of ``protocol_no_request_hold`` and ``protocol_no_entry_hold`` equal that of
+``protocol_reserved``.
 
 .. list-table::
    :header-rows: 1
@@ -261,144 +279,174 @@ interrupt entry was added give the same state counts as before.
      - design
      - no error
      - 70,579
-     - 5
+     - 14
    * - protocol_reserved
      - thread 1 reserved, one interrupt
      - no error
-     - 228,338
-     - 11
+     - 290,445
+     - 36
    * - protocol_reserved_spurious
      - thread 1 reserved, spurious wakes on
      - no error
-     - 768,696
-     - 37
+     - 985,568
+     - 90
    * - protocol_spurious
      - spurious wakes on
      - no error
      - 246,440
-     - 15
+     - 31
    * - protocol_no_hold
      - no hold rule
      - starvation bound
      - 8,124
-     - 3
+     - 12
    * - protocol_bound_0
      - bound 0
      - starvation bound
      - 5
-     - 4
+     - 8
    * - protocol_hold_late
      - hold ignores a wake recorded before the W decision
      - starvation bound
      - 8,127
-     - 4
+     - 10
    * - protocol_hold_registered
      - hold waits for the registered park
      - starvation bound
      - 8,126
-     - 3
+     - 11
    * - protocol_unlock_wake_late
      - unlock wake delayed
      - starvation bound
      - 10,922
-     - 4
+     - 11
    * - protocol_hold_on_replay
      - hold also applies to a woken memop replay
      - deadlock
      - 861
-     - 4
+     - 11
    * - protocol_no_conflict_wake
      - no wake after a conflict retry
      - lost wake
      - 285
-     - 4
+     - 9
+   * - protocol_no_request_hold
+     - thread 1 reserved, no request hold
+     - no error
+     - 290,445
+     - 26
    * - protocol_no_entry_hold
      - thread 1 reserved, no entry hold
      - no error
-     - 228,338
-     - 15
+     - 290,445
+     - 31
    * - protocol_streak_kept_on_abandon
      - thread 1 reserved, streak kept across an abandon
      - starvation bound
-     - 21,353
-     - 5
+     - 29,708
+     - 11
+   * - protocol_interleaved
+     - interleaved mode
+     - no error
+     - 70,579
+     - 13
+   * - protocol_interleaved_reserved
+     - interleaved mode, thread 1 reserved, one interrupt
+     - no error
+     - 331,557
+     - 31
+   * - protocol_interleaved_reserved_spurious
+     - interleaved mode, thread 1 reserved, spurious wakes on
+     - no error
+     - 1,127,072
+     - 126
+   * - protocol_interleaved_spurious
+     - interleaved mode, spurious wakes on
+     - no error
+     - 246,440
+     - 35
+   * - protocol_interleaved_lock_late
+     - interleaved mode, lock met known only at the W decision
+     - starvation bound
+     - 8,127
+     - 16
    * - replay
      - design
      - no error
      - 8,969
-     - 5
+     - 15
    * - replay_no_lock
      - no lock thread
      - no error
      - 3,503
-     - 4
+     - 15
    * - replay_spurious
      - spurious wakes on
      - no error
      - 9,991
-     - 4
+     - 16
    * - replay_wake_any_request
      - wake record reset by any request
      - lost wake
      - 470
-     - 3
+     - 12
    * - replay_entry_kept
      - entry not cleared on exception
      - entry feeds another packet
      - 7,188
-     - 4
+     - 13
    * - replay_retry_beats_error
      - RETRY beats ERROR
      - ERROR packet parks
      - 228
-     - 4
+     - 10
    * - replay_retry_beats_error_hang
      - RETRY beats ERROR, priority check off
      - lost wake
      - 5,093
-     - 3
+     - 13
    * - replay_entry_any_packet
      - done bits used by any packet
      - entry cleared before use
      - 2,599
-     - 4
+     - 12
    * - replay_no_store_rule
      - no store rule
      - store by a removed packet
      - 1,711
-     - 3
+     - 12
    * - replay_gate_writes_only
      - only stores and write-unlocks gated in E2
      - lock held only ahead of a write-unlock
      - 5,157
-     - 3
+     - 15
    * - replay_gate_reads_only
      - only loads and lock-reads gated in E2
      - store by a removed packet
      - 2,965
-     - 4
+     - 26
    * - replay_entry_late
      - entry written from the port in the cycle after W
      - replay returns another packet's data
      - 2,555
-     - 4
+     - 24
    * - replay_wake_after_w_ignored
      - registered park ignores a wake of its own cycle
      - lost wake
      - 447
-     - 3
+     - 31
    * - replay_mwr_kept
      - write micro-op kept when its first pass is removed
      - packet in flight while parked
      - 5,485
-     - 4
+     - 23
    * - replay_kill_spares_r
      - registered decision does not remove the packet in R
      - packet in flight while parked
      - 449
-     - 3
+     - 26
 
-The whole script took 87 seconds.
+The whole script took 411 seconds.
 
 Decisions
 ---------
@@ -421,7 +469,11 @@ testbench must follow them.
    after its wake is recorded, while its packet is still between E2 and W and
    in the cycle of the registered decision, and until the thread re-issues the
    packet or the packet commits. The protocol model has no cycles and counts
-   the thread from the step in which the wake is recorded.
+   the thread from the step in which the wake is recorded. In interleaved mode
+   the thread counts only if its requests met the other thread's lock, and
+   that must be known from the requests and not from the W decision, or a
+   wake recorded before the decision is missed
+   (``protocol_interleaved_lock_late``).
 #. A woken thread may re-issue its own parked memop first pass while another
    thread is also woken. Without this exemption two woken threads with memops
    hold each other forever.
@@ -482,6 +534,13 @@ neither re-issues.
 
 No conflict wake. The two loads of packet 1 meet in different rows, port 1
 is retried, and the thread parks with no wake on its way.
+
+Lock met known at the decision. In interleaved mode the hold takes the lock
+met by thread 1 from its W decision instead of its requests. Thread 1 meets
+the lock of thread 0, and the unlock wake is recorded while its RETRY response
+is still on its way. The hold does not count thread 1 yet, so thread 0 runs
+packets 1 and 2 and locks W with its next memop before the W decision of
+thread 1, which meets this second hold at its replay.
 
 Streak kept across an abandon. Thread 1 is reserved. Its memop first pass
 meets the lock of thread 0, and the unlock wake is recorded before its RETRY
@@ -573,6 +632,10 @@ stays in flight while the thread is PARKED.
      - A memop first pass of the reserved thread, retried on the lock of
        another thread, takes an interrupt entry in its W, and after the
        handler returns the memop commits after at most one more hold.
+   * - protocol_interleaved_lock_late
+     - In interleaved mode the owner unlocks while a retried thread's
+       packet is in E3, and the owner's next memop first pass is held until
+       the retried thread re-issues.
    * - replay_wake_any_request
      - A retried load packet followed at distance 2 by a load packet, with
        the wake given while the retried packet is in E3.
@@ -611,15 +674,16 @@ Limits
 ------
 
 The protocol model does not contain ERROR answers, the L2, halt, single step,
-debug access or interrupts of threads other than the reserved one. Its
-interrupt handler makes no access, IE is always set, and the request can be
-neither cancelled nor raised a second time in a run. It keeps at most one
-packet of each thread in flight, which is exact for its program because every
-pair of neighbouring packets contains a store or a memop. It has no cycle
-timing, so a lock can be held for any number of steps and the owner can run
-other packets between the RETRY and the W decision of another thread, or
-between that decision and the registered park. It checks memops only with the
-add operation and runs the program twice per thread.
+debug access or interrupts of threads other than the reserved one. Of the two
+modes it separates only the memop hold and the entry hold, and it has no
+turns. Its interrupt handler makes no access, IE is always set, and the
+request can be neither cancelled nor raised a second time in a run. It keeps
+at most one packet of each thread in flight, which is exact for its program
+because every pair of neighbouring packets contains a store or a memop. It
+has no cycle timing, so a lock can be held for any number of steps and the
+owner can run other packets between the RETRY and the W decision of another
+thread, or between that decision and the registered park. It checks memops
+only with the add operation and runs the program twice per thread.
 
 The replay model contains one core thread, no register hazards or bypass, no
 branches and no L2 fills (an injected RETRY with a later wake stands for
