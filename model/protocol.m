@@ -17,8 +17,14 @@ const
 
   STREAK_BOUND : 1;
 
+  -- interleaved mode, in which the memop hold counts only a woken thread
+  -- whose last access met another thread's lock
+  INTERLEAVED : false;
+  LOCK_MET_AT_DECISION : false;
+
   -- interrupt requests of the reserved thread per run
   ENTRY_IRQS : 1;
+  REQUEST_HOLD : true;
   ENTRY_HOLD : true;
   STREAK_KEPT_ON_ABANDON : false;
 
@@ -33,7 +39,7 @@ type
   streak_t : 0..STREAK_BOUND+1;
 
   code_t : enum { RSP_OK, RSP_RETRY };
-  irq_t : enum { IRQ_IDLE, IRQ_DUE, IRQ_SENT };
+  irq_t : enum { IRQ_IDLE, IRQ_NEXT, IRQ_DUE, IRQ_SENT };
 
   state_t : enum {
     TS_READY,
@@ -67,6 +73,7 @@ type
     replay : boolean;
     woken : boolean;
     wake_rec : boolean;
+    met_lock : boolean;
     sent : array [port_t] of boolean;
     row1 : row_t;
     done : array [port_t] of boolean;
@@ -220,6 +227,9 @@ begin
   else
     streak[t] := 0;
   end;
+  if INTERLEAVED then
+    core[t].met_lock := lock_retry;
+  end;
 
   if any_retry & !lock_retry & (CONFLICT_WAKE | exists p : port_t do random[p] & req[p].valid end) then
     wake_out[t] := true;
@@ -277,6 +287,21 @@ end;
 
 -- core side
 
+function woken_for_hold(u : tid_t) : boolean;
+begin
+  return core[u].woken
+         | (!HOLD_WAITS_FOR_REGISTERED_PARK & core[u].wake_rec
+            & (core[u].st = TS_PARKING | (HOLD_SEES_EARLY_WAKE & core[u].st = TS_WAIT)));
+end;
+
+function counts_for_hold(u : tid_t) : boolean;
+begin
+  -- the lock met in E2 is known from E3, before the answer
+  return woken_for_hold(u)
+         & (!INTERLEAVED
+            | (core[u].met_lock & (!LOCK_MET_AT_DECISION | core[u].st != TS_WAIT)));
+end;
+
 function held(t : tid_t) : boolean;
 begin
   if !HOLD_RULE | t = RESERVED then
@@ -285,23 +310,30 @@ begin
   if HOLD_EXEMPTS_REPLAY & core[t].woken then
     return false;
   end;
-  return exists u : tid_t do
-    u != t
-    & (core[u].woken
-       | (!HOLD_WAITS_FOR_REGISTERED_PARK & core[u].wake_rec
-          & (core[u].st = TS_PARKING | (HOLD_SEES_EARLY_WAKE & core[u].st = TS_WAIT))))
-  end;
+  return exists u : tid_t do u != t & counts_for_hold(u) end;
 end;
 
+-- the reserved thread's own hold before its request, and in dynamic mode the
+-- hold of the thread whose turn follows it
 function entry_held(t : tid_t) : boolean;
 begin
-  return ENTRY_HOLD & RESERVED != NO_THREAD & irq = IRQ_DUE
-         & t = (RESERVED + 1) % NUM_THREADS;
+  if RESERVED = NO_THREAD then
+    return false;
+  end;
+  if t = RESERVED then
+    return REQUEST_HOLD & irq = IRQ_NEXT;
+  end;
+  return ENTRY_HOLD & !INTERLEAVED & irq = IRQ_DUE & t = (RESERVED + 1) % NUM_THREADS;
+end;
+
+function request_pending() : boolean;
+begin
+  return irq = IRQ_DUE | irq = IRQ_SENT;
 end;
 
 function issue_stopped(t : tid_t) : boolean;
 begin
-  return t = RESERVED & irq != IRQ_IDLE;
+  return t = RESERVED & request_pending();
 end;
 
 procedure clear_entry(t : tid_t);
@@ -320,6 +352,7 @@ begin
   alias c : core[t] do
     clear_entry(t);
     c.replay := false;
+    c.met_lock := false;
     undefine c.row1;
     if c.pc = 2 then
       c.pc := 0;
@@ -345,6 +378,7 @@ begin
     undefine c.row1;
     c.woken := false;
     c.wake_rec := false;
+    c.met_lock := false;
     c.st := TS_READY;
   end;
 
@@ -440,7 +474,7 @@ ruleset t : tid_t do
         end;
       end;
 
-      if retried & t = RESERVED & irq != IRQ_IDLE then
+      if retried & t = RESERVED & request_pending() then
         -- the packet takes the entry in its own W instead of parking
         assert store_count[t] = 0 "store performed by a parking packet";
         abandon(t);
@@ -521,13 +555,21 @@ end;
 
 -- interrupt entry of the reserved thread
 
-rule "interrupt request"
+-- the request of the next cycle, as irq_next_o shows it
+rule "interrupt line"
   RESERVED != NO_THREAD & irq = IRQ_IDLE & irqs_left > 0
   & exists t : tid_t do t = RESERVED & core[t].st != TS_DONE end
 ==>
 begin
-  irq := IRQ_DUE;
+  irq := IRQ_NEXT;
   irqs_left := irqs_left - 1;
+end;
+
+rule "interrupt request"
+  irq = IRQ_NEXT
+==>
+begin
+  irq := IRQ_DUE;
 end;
 
 ruleset t : tid_t do
@@ -567,6 +609,7 @@ begin
     core[t].replay := false;
     core[t].woken := false;
     core[t].wake_rec := false;
+    core[t].met_lock := false;
     for p : port_t do
       core[t].done[p] := false;
       undefine rsp[t][p];
@@ -639,9 +682,22 @@ liveness "interrupt entry is taken"
 
 -- the covers are met trivially in runs that cannot reach them
 cover "entry hold stops a memop first pass"
-  RESERVED = NO_THREAD | ENTRY_IRQS = 0 | !ENTRY_HOLD
+  RESERVED = NO_THREAD | ENTRY_IRQS = 0 | !ENTRY_HOLD | INTERLEAVED
   | exists t : tid_t do
-      entry_held(t) & core[t].st = TS_READY & core[t].pc = 0 & !held(t)
+      t != RESERVED & entry_held(t) & core[t].st = TS_READY & core[t].pc = 0 & !held(t)
+    end;
+
+cover "reserved thread holds its memop first pass before its request"
+  RESERVED = NO_THREAD | ENTRY_IRQS = 0 | !REQUEST_HOLD
+  | exists t : tid_t do
+      t = RESERVED & entry_held(t) & core[t].st = TS_READY & core[t].pc = 0
+    end;
+
+cover "woken thread that met no lock holds no memop first pass"
+  !INTERLEAVED
+  | exists t : tid_t do
+      t != RESERVED & core[t].st = TS_READY & core[t].pc = 0 & !core[t].woken & !held(t)
+      & exists u : tid_t do u != t & woken_for_hold(u) & !counts_for_hold(u) end
     end;
 
 cover "entry abandons a parked or woken packet"
@@ -653,7 +709,7 @@ cover "entry abandons a parked or woken packet"
 
 cover "packet takes the entry in its own W"
   RESERVED = NO_THREAD | ENTRY_IRQS = 0
-  | (irq != IRQ_IDLE
+  | (request_pending()
      & exists t : tid_t do
          t = RESERVED & core[t].st = TS_WAIT
          & exists p : port_t do rsp[t][p].valid & rsp[t][p].code = RSP_RETRY end
