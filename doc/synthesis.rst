@@ -614,13 +614,15 @@ and the new delays of its two ports, because a limit includes both. Only
 lines were added to the table, and the check then finds no problem and no
 path short of its allowances.
 
-Each budgeted unit was timed alone with its budgets on the netlist of the run
-before the own-turn rule
-(``syn/synth.sh build/synth --check-budgets``). Every unit meets setup. Hold
-fails only in ``eel_ctl``, on 32 endpoints that core inputs (``irq_i`` and the
-AXI inputs) reach through one or two gates, by up to 32.5 ps. The 0 ps
-minimum input delay and the 20 ps hold uncertainty fail them in the full core
-as well, and layout adds the hold buffers.
+Each budgeted unit was timed alone with its budgets on the netlist of the
+current sources (``syn/synth.sh build/synth --check-budgets``). Every unit
+meets setup. Hold fails only in ``eel_ctl``, on the 32 endpoints
+``irq_raw_q`` that ``irq_i`` reaches through one or two gates, by up to
+32.5 ps. The 0 ps minimum input delay and the 20 ps hold uncertainty fail them
+in the full core as well, and layout adds the hold buffers. The own-turn rule
+took the worst setup slack of ``eel_sched`` from 187.0 ps to 96.1 ps and that
+of ``eel_ctl`` from 296.1 ps to 117.7 ps, both on the new path through
+``irq_next``.
 
 .. list-table::
    :header-rows: 1
@@ -631,15 +633,15 @@ as well, and layout adds the hold buffers.
      - Failing
      - Worst setup path
    * - ``eel_fetch``
-     - 18.0
+     - 29.2
      - 2.2
      - 0
      - ``hd_q`` to ``imem_req_o`` (core output)
    * - ``eel_sched``
-     - 187.0
-     - 4.5
+     - 96.1
+     - 3.9
      - 0
-     - ``write_tid`` to ``pipe_o``
+     - ``irq_next_i`` to ``perf_issue_tid_o``
    * - ``eel_regfile``
      - 158.2
      - 19.3
@@ -661,10 +663,10 @@ as well, and layout adds the hold buffers.
      - 0
      - ``pipe_i`` to ``redirect_pc_q``
    * - ``eel_ctl``
-     - 296.1
+     - 117.7
      - -32.5
      - 32 (hold)
-     - ``dbg_rsp_i`` to ``aw_addr_q``
+     - ``irq_raw_q`` to ``irq_next_o``
    * - ``eel_fetch_issue``
      - 187.0
      - 14.5
