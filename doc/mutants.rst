@@ -273,8 +273,8 @@ run, every baseline passed, and ``python3 dv/mutants/equiv.py 9`` proved row 9
 equivalent on the changed ``eel_ctl``. ``make mutants`` in the last
 ``.ci/run`` on the current sources (commit ``2c3046c``, with the own-turn
 rule) took 480 s with eight jobs on a shared machine, and every baseline
-passed. Row 9 survived again. ``eel_ctl`` has changed since ``e72e9f1``, and
-its equivalence has not been proved again on the current ``eel_ctl``. The run
+passed. Row 9 survived again, and ``python3 dv/mutants/equiv.py 9`` proved it
+equivalent on the current ``eel_ctl``. The run
 prints ``(waived)`` beside row 9 because its waiver column holds the note of
 the equivalence.
 
