@@ -218,15 +218,65 @@ Results
 On the current sources, with the own-turn rule of interleaved mode in
 ``eel_sched``, ``make coverage`` in a run of ``.ci/run`` (eight jobs, 2556 s
 on a machine shared with layout runs) gave 795 of 795 line points and 875 of
-878 branch points, and every cover point was hit. Three branch points are
+878 branch points, and every cover point was hit. Three branch points were
 missed. One is the age saturation of ``eel_sched`` described below. The
-other two were hit on the earlier sources and are no longer reached: the arm
-of ``eel_sched`` that passes a cancelled entry micro-op on as the committed
-wait, which ``v_irq_wait_cancel`` reached with the micro-op sent in the turn
-after an own turn, and the read of SSR in ``eel_flow`` that forwards the IE
-bit of an interrupt entry (``irq_fwd``). Both need the entry micro-op close
-behind another packet of its thread, and the micro-op now waits for an own
-turn in interleaved mode. No case has been written for them yet.
+other two had been hit on the earlier sources. They are the arm of
+``eel_sched`` that passes a cancelled entry micro-op on as the committed
+wait, and the read of SSR in ``eel_flow`` that forwards the IE bit of an
+interrupt entry (``irq_fwd``). The arm of ``eel_sched`` is still reachable,
+and the case below reaches it. The run above did not hold that case, and
+``make coverage`` has not been run with it.
+
+The arm needs an entry micro-op in a turn that is not its thread's own. In
+interleaved mode every turn now stays with its owner (``EntryOwnTurn`` of
+``eel_sched_irq``), so the arm is reached only in dynamic mode, with the
+micro-op in a turn whose owner leaves it unused. On the earlier sources such
+a micro-op could take another thread's turn in interleaved mode too. The case
+writes SCHED with dynamic mode from its program, so the runs of both
+testbench modes go on in dynamic mode. The hits below were counted on the
+coverage build of the core testbench, with only this case run through
+``dv/run_tests.py --tb-bin``. All six runs also pass on the plain build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Arm
+     - Runs that reach it
+     - Hits per run
+   * - ``v_irq_wait_cancel_dynamic``
+     - ``eel_sched``, cancel passed on as the committed wait
+       (``wait_done_q``)
+     - 6 of 6
+     - 1
+
+The entry micro-op is selected only while IE is set, and it is cancelled only
+when an older packet of its thread clears IE, so it must be selected no later
+than the W cycle of that packet. The entry hold of a wait (``entry_wait``)
+lets it follow a wait in flight only if its thread was reserved in the cycle
+before the selection. A reserved thread issues only in its own turns, so the
+packet that clears IE issues in turn x and the wait in turn x+4. While the
+reservation holds, the micro-op can take only turn x+4, which the wait takes,
+and turn x+5, which is skipped because the wait is then in R (``resv_in_r``).
+By the next own turn (x+8) IE is clear. The micro-op can therefore be
+selected only in the cycle in which the reservation ends, as the micro-op of
+a thread that is no longer reserved, and such a micro-op takes a turn of
+another thread only in dynamic mode. Packets issued before the reservation
+began can be closer together, but again only in dynamic mode.
+``v_irq_wait_cancel`` ends the reservation in interleaved mode and no longer
+reaches the arm.
+
+In ``v_irq_wait_cancel_dynamic`` threads 1 and 2 are not started. Thread 3
+ends the reservation of thread 0 so that SCHED changes in the cycle after the
+wait issues (x+5, turn 1), and line 0 of thread 0 rises one cycle earlier in
+each frame, so that in one frame its request arrives in that cycle. The commit
+logs of every run match the ISS replay, which also fails a thread that leaves
+a wait before a line routed to it rises. With the arm disabled (the condition
+``wait_done_q[wdec_i.tid]`` replaced by 0, run with
+``scripts/mutants.py trial``), thread 0 leaves the wait without a line, and
+both quick runs of the case fail in the ISS replay. The proof ``sched_resv``
+(``doc/formal.rst``) checks that the thread is not RUNNING in the cycle after
+the arm.
 
 The figures below were measured with ``make coverage JOBS=2`` (the build folder
 ``build``), which runs ``scripts/coverage.py``, on the RTL of commit
@@ -310,23 +360,14 @@ after the request is seen, which is close to the bound that ``IrqLatency``
 checks. No run got there and no directed case was found for it, but the arm
 has not been shown to be unreachable either, so it stays in the figure.
 
-The arm of ``eel_sched`` that passes a cancelled entry micro-op on as the
-committed wait, when the micro-op follows a wait that its thread has just
-committed, was missed by the first run on these sources and is reached by
-``v_irq_wait_cancel``. The micro-op is cancelled only when an older packet
-cleared IE. A reserved thread issues only in its own turns and sends the
-micro-op only in its own turn or in the turn after one in which it issued
-nothing, so behind a wait it is sent no earlier than the next own turn, when
-the packet that cleared IE has already committed. The case therefore ends the
-reservation from thread 2 so that SCHED changes in the cycle after the wait
-issues, and sweeps the rise of the line over that cycle. Every one of its six
-runs reaches the arm once, and its commit logs match the ISS. The ISS replay of
-the timed log also fails a thread that leaves a wait before a line routed to it
-rises. With the arm disabled (the condition ``wait_done_q[wdec_i.tid]``
-replaced by 0, run with ``scripts/mutants.py trial``), the thread runs on past
-the wait and both quick runs of the case fail in that check. The proof
-``sched_resv`` (``doc/formal.rst``) checks that the thread is not RUNNING in
-the cycle after the arm.
+On those sources the arm of ``eel_sched`` that passes a cancelled entry
+micro-op on as the committed wait was missed by the first run and was reached
+by ``v_irq_wait_cancel``. The case ends the reservation from thread 2 so that
+SCHED changes in the cycle after the wait issues. The micro-op of the thread,
+no longer reserved, could then take the next turn in interleaved mode. Every
+one of its six runs reached the arm once. With the arm disabled
+(the condition ``wait_done_q[wdec_i.tid]`` replaced by 0), the thread ran on
+past the wait and both quick runs of the case failed in the ISS replay.
 
 The else arm in ``eel_fetch_thread`` that is taken when a line being copied
 into the loop-start buffer is answered ERROR is reached only by the
