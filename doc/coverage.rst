@@ -223,19 +223,20 @@ missed. One is the age saturation of ``eel_sched`` described below. The
 other two had been hit on the earlier sources. They are the arm of
 ``eel_sched`` that passes a cancelled entry micro-op on as the committed
 wait, and the read of SSR in ``eel_flow`` that forwards the IE bit of an
-interrupt entry (``irq_fwd``). The arm of ``eel_sched`` is still reachable,
-and the case below reaches it. The run above did not hold that case, and
-``make coverage`` has not been run with it.
+interrupt entry (``irq_fwd``). Both are still reachable, and the two cases
+below reach them. The run above did not hold these cases, and ``make
+coverage`` has not been run with them.
 
-The arm needs an entry micro-op in a turn that is not its thread's own. In
+Both arms need an entry micro-op in a turn that is not its thread's own. In
 interleaved mode every turn now stays with its owner (``EntryOwnTurn`` of
-``eel_sched_irq``), so the arm is reached only in dynamic mode, with the
+``eel_sched_irq``), so the arms are reached only in dynamic mode, with the
 micro-op in a turn whose owner leaves it unused. On the earlier sources such
-a micro-op could take another thread's turn in interleaved mode too. The case
-writes SCHED with dynamic mode from its program, so the runs of both
+a micro-op could take another thread's turn in interleaved mode too. Each new
+case writes SCHED with dynamic mode from its program, so the runs of both
 testbench modes go on in dynamic mode. The hits below were counted on the
-coverage build of the core testbench, with only this case run through
-``dv/run_tests.py --tb-bin``. All six runs also pass on the plain build.
+coverage build of the core testbench, with only these cases run through
+``dv/run_tests.py --tb-bin``. All six runs of each case also pass on the
+plain build.
 
 .. list-table::
    :header-rows: 1
@@ -249,6 +250,10 @@ coverage build of the core testbench, with only this case run through
        (``wait_done_q``)
      - 6 of 6
      - 1
+   * - ``i_irq_entry_ssr_next``
+     - ``eel_flow``, SSR read from the entry in W (``irq_fwd``)
+     - 6 of 6
+     - 10
 
 The entry micro-op is selected only while IE is set, and it is cancelled only
 when an older packet of its thread clears IE, so it must be selected no later
@@ -277,6 +282,24 @@ a wait before a line routed to it rises. With the arm disabled (the condition
 both quick runs of the case fail in the ISS replay. The proof ``sched_resv``
 (``doc/formal.rst``) checks that the thread is not RUNNING in the cycle after
 the arm.
+
+A handler packet that reads a control register is held while the entry
+micro-op is in R or E1, so it receives the forwarded SSR only when it issues
+exactly three cycles after the micro-op. The reserved thread issues the
+handler packet from the vector buffer in its own turn, so the micro-op must
+take the turn after the own turn. It does so only when no packet of the thread
+other than a write pass issued in the own turn (``ResvEntryNotBehindOwn``),
+and only in dynamic mode, when the next thread leaves that turn unused. In
+``i_irq_entry_ssr_next`` reserved thread 0 waits with IE set while thread 1 is
+not started, and its line rises every 101 cycles, so the wake falls on every
+phase of the four turns. A thread woken in turn 1 sends the micro-op at once,
+and 10 of the 40 entries of each run forward SSR. The handler clears SSR
+before its ``rte``, so a read that missed the forward would return 0 where the
+ISS replay gives 1. With the SSR read reduced to ``ssr_q[e1_tid]``
+(``scripts/mutants.py trial``), both quick runs fail at the first forwarded
+read, which returns 0. In the data of a ``make coverage`` run of ``.ci/run``
+on the current RTL, ``i_irq_entry_read`` forwarded ELR in two entries of one
+mode-1 run with injection and never forwarded SSR.
 
 The figures below were measured with ``make coverage JOBS=2`` (the build folder
 ``build``), which runs ``scripts/coverage.py``, on the RTL of commit
