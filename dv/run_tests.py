@@ -26,6 +26,14 @@ RANDPROG = DV / "asm" / "randprog.py"
 KERNEL_CHECK = DV / "kernels" / "check.py"
 
 RUN_TIMEOUT = 1800
+
+# Every variable without a reset starts from a value drawn from the seed of the run, so a
+# rerun with the same +seed starts from the same state.
+X_INITIAL = ["--x-initial", "unique"]
+
+
+def initial_state(seed):
+    return ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
 TWO_THREAD_RANDOM_NAMES = set()
 BUILD_TIMEOUT = 3600
 
@@ -71,7 +79,7 @@ class Run:
                 f"+inject_threads={self.inject_threads:x}"]
         if self.reset_at:
             args += [f"+reset_at={self.reset_at}", "+stale_rsp=1"]
-        return args + list(self.extra)
+        return args + list(self.extra) + initial_state(self.seed)
 
 
 class Row(NamedTuple):
@@ -261,6 +269,7 @@ def tail(text, lines=8):
 def verilator_build(top, file_lists, out_dir, binary, jobs, extra=()):
     cmd = ["verilator", "--cc", "--exe", "--build", "--timing", "--assert", "-Wall",
            "-O2", "-j", str(jobs), "--top-module", top, "-Mdir", str(out_dir), "-o", binary]
+    cmd += X_INITIAL
     for file_list in file_lists:
         cmd += ["-F", str(file_list)]
     cmd += list(extra)
@@ -1703,7 +1712,8 @@ def run_unit(seeds, jobs):
     logs.mkdir(parents=True, exist_ok=True)
     results = []
     for seed in seeds:
-        code, text = run([str(unit_bin), f"+seed={seed}"], log=logs / f"seed{seed}.out")
+        code, text = run([str(unit_bin), f"+seed={seed}"] + initial_state(seed),
+                         log=logs / f"seed{seed}.out")
         verdict = last_line(text) if code is not None else text
         passed = code == 0 and any(row.startswith("DMEM UNIT PASS") for row in text.splitlines())
         detail = next((row for row in text.splitlines() if row.startswith("DMEM UNIT")), verdict)

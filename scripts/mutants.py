@@ -534,9 +534,9 @@ def run_top(cases, work, env, timeout, shared=False):
         cmd += ["--bin-build", str(TEST_BUILD)]
     else:
         build = ["verilator", "--cc", "--exe", "--build", "--timing", "--assert", "-Wall", "-O2",
-                 "-j", str(ROW_JOBS), "--top-module", "tb_eel_core", "-Mdir", str(obj), "-o",
-                 "tb_eel_core", "-F", str(work / "rtl" / "eel_core.f"), "-F",
-                 str(ROOT / "dv" / "tb" / "tb.f")]
+                 "--x-initial", "unique", "-j", str(ROW_JOBS), "--top-module", "tb_eel_core",
+                 "-Mdir", str(obj), "-o", "tb_eel_core", "-F", str(work / "rtl" / "eel_core.f"),
+                 "-F", str(ROOT / "dv" / "tb" / "tb.f")]
         code, _ = run_command(build, work / "build.log", timeout, env)
         if code != 0:
             return ("time-out" if code is None else "not built"), time.time() - start

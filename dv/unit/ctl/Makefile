@@ -2,11 +2,12 @@ ROOT  := $(abspath ../../..)
 BUILD := $(ROOT)/build/ctl
 JOBS  ?= 2
 RTL   := $(ROOT)/rtl
+include ../initial_state.mk
 SEEDS ?= 1 2 3 4
 
 SRCS := $(RTL)/eel_pkg.sv $(RTL)/eel_ctl.sv
 VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME -Wno-PROCASSINIT -Wno-BLKSEQ \
-  -I$(RTL) --timescale 1ns/1ps --top-module tb_ctl -j $(JOBS)
+  $(X_INITIAL) -I$(RTL) --timescale 1ns/1ps --top-module tb_ctl -j $(JOBS)
 
 .PHONY: all lint run clean
 
@@ -23,7 +24,7 @@ $(BUILD)/t%/Vtb_ctl: $(SRCS) tb_ctl.sv
 
 run: lint $(BUILD)/t4/Vtb_ctl $(BUILD)/t2/Vtb_ctl
 	@set -e; for t in 4 2; do for s in $(SEEDS); do \
-	  $(BUILD)/t$$t/Vtb_ctl +seed=$$s | tee $(BUILD)/t$$t.seed$$s.log | grep -v '^-'; \
+	  $(BUILD)/t$$t/Vtb_ctl +seed=$$s $(call initial_state,$$s) | tee $(BUILD)/t$$t.seed$$s.log | grep -v '^-'; \
 	  grep -q '^TB PASS' $(BUILD)/t$$t.seed$$s.log; \
 	done; done
 

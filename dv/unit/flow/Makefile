@@ -2,13 +2,14 @@ ROOT  := $(abspath ../../..)
 BUILD := $(ROOT)/build/flow
 JOBS  ?= 2
 RTL   := $(ROOT)/rtl
+include ../initial_state.mk
 SEEDS ?= 1 2 3 4 5 6 7 8
 SEEDS_T2 ?= 1 2
 
 SRCS := $(RTL)/eel_pkg.sv $(RTL)/eel_flow_cond.sv $(RTL)/eel_flow_branch.sv \
   $(RTL)/eel_flow_trace.sv $(RTL)/eel_flow_commit.sv $(RTL)/eel_flow.sv
 VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME \
-  -I$(RTL) --timescale 1ns/1ps --top-module tb_flow -j $(JOBS)
+  $(X_INITIAL) -I$(RTL) --timescale 1ns/1ps --top-module tb_flow -j $(JOBS)
 
 .PHONY: all lint run clean
 
@@ -34,11 +35,11 @@ $(BUILD)/Vtb_flow_t2: $(SRCS) tb_flow.sv
 
 run: lint $(BUILD)/Vtb_flow $(BUILD)/Vtb_flow_t2
 	@set -e; for s in $(SEEDS); do \
-	  $(BUILD)/Vtb_flow +seed=$$s | tee $(BUILD)/seed$$s.log | grep -v '^-'; \
+	  $(BUILD)/Vtb_flow +seed=$$s $(call initial_state,$$s) | tee $(BUILD)/seed$$s.log | grep -v '^-'; \
 	  grep -q '^TB PASS' $(BUILD)/seed$$s.log; \
 	done
 	@set -e; for s in $(SEEDS_T2); do \
-	  $(BUILD)/Vtb_flow_t2 +seed=$$s | tee $(BUILD)/t2_seed$$s.log | grep -v '^-'; \
+	  $(BUILD)/Vtb_flow_t2 +seed=$$s $(call initial_state,$$s) | tee $(BUILD)/t2_seed$$s.log | grep -v '^-'; \
 	  grep -q '^TB PASS' $(BUILD)/t2_seed$$s.log; \
 	done
 

@@ -63,13 +63,15 @@ def run(name, file, old, new):
     (work / file).write_text(source.replace(old, new))
     sources = [str(work / f) if f == file else str(RTL / f) for f in UNIT]
     build = subprocess.run(
-        ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-I" + str(RTL),
-         "--timescale", "1ns/1ps", "--top-module", "tb_sched", "-j", JOBS, "--Mdir", str(work / "obj"),
-         "-o", "Vtb", str(RTL / "eel_pkg.sv"), *sources, str(HERE / "tb_sched.sv")],
+        ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique", "-Wno-fatal",
+         "-Wno-lint", "-I" + str(RTL), "--timescale", "1ns/1ps", "--top-module", "tb_sched",
+         "-j", JOBS, "--Mdir", str(work / "obj"), "-o", "Vtb", str(RTL / "eel_pkg.sv"), *sources,
+         str(HERE / "tb_sched.sv")],
         capture_output=True, text=True)
     if build.returncode != 0:
         return f"{name}: build failed"
-    sim = subprocess.run([str(work / "obj" / "Vtb"), "+seed=1"], capture_output=True, text=True)
+    sim = subprocess.run([str(work / "obj" / "Vtb"), "+seed=1", "+verilator+rand+reset+2",
+                          "+verilator+seed+1"], capture_output=True, text=True)
     lines = (sim.stdout + sim.stderr).splitlines()
     if any(line.startswith("PASS") for line in lines):
         return f"{name}: survived"

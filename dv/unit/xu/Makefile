@@ -2,13 +2,14 @@ ROOT  := $(abspath ../../..)
 BUILD := $(ROOT)/build/xu
 JOBS  ?= 2
 RTL   := $(ROOT)/rtl
+include ../initial_state.mk
 SEEDS ?= 1 2 3 4 5
 
 RTL_SRCS := $(RTL)/eel_pkg.sv $(RTL)/eel_alu32.sv $(RTL)/eel_xu_simd.sv $(RTL)/eel_xu_mul.sv \
   $(RTL)/eel_xu_reduce.sv $(RTL)/eel_xu_final.sv $(RTL)/eel_xu.sv
 SRCS := $(RTL_SRCS) tb_xu.sv xu_model.c
 VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME \
-  $(RTL)/eel_lint.vlt -I$(RTL) --timescale 1ns/1ps --top-module tb_xu -j $(JOBS) -CFLAGS -O1
+  $(X_INITIAL) $(RTL)/eel_lint.vlt -I$(RTL) --timescale 1ns/1ps --top-module tb_xu -j $(JOBS) -CFLAGS -O1
 
 .PHONY: all lint run clean
 
@@ -24,7 +25,7 @@ $(BUILD)/Vtb_xu: $(SRCS)
 
 run: lint $(BUILD)/Vtb_xu
 	@set -e; for s in $(SEEDS); do \
-	  $(BUILD)/Vtb_xu +seed=$$s | tee $(BUILD)/seed$$s.log | grep -v '^-'; \
+	  $(BUILD)/Vtb_xu +seed=$$s $(call initial_state,$$s) | tee $(BUILD)/seed$$s.log | grep -v '^-'; \
 	  grep -q '^TB PASS' $(BUILD)/seed$$s.log; \
 	done
 
