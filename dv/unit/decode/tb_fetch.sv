@@ -77,10 +77,10 @@ module tb_fetch;
   exp_t         pop_exp;
   logic         pop_exp_on = 1'b0;
   exp_t         r_exp;
-  logic         r_exp_on;
+  logic         r_exp_on = 1'b0;
   int           r_thread;
   pkt_summary_t r_sum;
-  logic         r_valid;
+  logic         r_valid = 1'b0;
   int           r_errors = 0;
 
   always_ff @(posedge clk) begin
