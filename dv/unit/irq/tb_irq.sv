@@ -13,7 +13,7 @@ module tb_irq
   localparam int unsigned LatencyTarget = 12;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   imem_req_t                 imem_req;
   imem_rsp_t                 imem_rsp;
@@ -332,6 +332,9 @@ module tb_irq
     logic [31:0] data;
     logic [ 1:0] resp;
 
+    // reset falls at time 0, so that the flops with an asynchronous reset take it before the
+    // first clock edge instead of holding their initial values until then
+    rst_n = 1'b0;
     awvalid = 1'b0;
     wvalid = 1'b0;
     bready = 1'b0;
