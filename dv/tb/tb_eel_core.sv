@@ -64,7 +64,7 @@ module tb_eel_core
   localparam longint NotStarted = longint'(1) << 62;
 
   logic                         clk;
-  logic                         rst_n;
+  logic                         rst_n = 1'b1;
 
   imem_req_t                    imem_req;
   imem_rsp_t                    imem_rsp;
@@ -768,6 +768,8 @@ module tb_eel_core
 
   initial begin
     string text;
+    // reset falls at time 0, so that the flops with an asynchronous reset take it before the
+    // first clock edge instead of holding their initial values until then
     rst_n = 1'b0;
     cycle = 0;
     run_start = 0;
