@@ -27,8 +27,8 @@ KERNEL_CHECK = DV / "kernels" / "check.py"
 
 RUN_TIMEOUT = 1800
 
-# Every variable without a reset starts from a value drawn from the seed of the run, so a
-# rerun with the same +seed starts from the same state.
+# Every variable without an initial value starts from a value drawn from the seed of the
+# run, so a rerun with the same +seed starts from the same state.
 X_INITIAL = ["--x-initial", "unique"]
 
 

@@ -1,4 +1,4 @@
-# Every variable without a reset starts from a value drawn from the seed of the run, so a
-# rerun with the same +seed starts from the same state.
+# Every variable without an initial value starts from a value drawn from the seed of the
+# run, so a rerun with the same +seed starts from the same state.
 X_INITIAL := --x-initial unique
 initial_state = +verilator+rand+reset+2 +verilator+seed+$(1)
