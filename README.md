@@ -129,6 +129,12 @@ unit, which the layout item below does not meet.
   machine to itself for several hours. `eel_fetch` at one thread was not laid
   out again. `eel_fetch` and `eel_regfile` are laid out at reduced sizes
   only.
+- The RTL is not formatted with Verible. `verible-verilog-format --verify`
+  with its default options (no flags file is kept) would change 17 of the
+  28 files of `rtl/`, about 1400 lines, mostly the alignment of port lists
+  and declarations in `eel_core.sv`, `eel_sched.sv`, `eel_flow.sv` and
+  `eel_ctl.sv`. No file was reformatted, because the layouts and the old text
+  of the mutation table were made on the sources as they stand.
 - CI takes longer than its aim. The requirements aim at half an hour for
   `.ci/run` once coverage, formal and mutants are part of it, and the last
   run on the current sources took 85.7 minutes on eight cores shared with
@@ -233,7 +239,7 @@ make lint test elab formal coverage mutants
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/eel_core.f` at 4 threads and 32 registers, at 2 threads and 16 registers, and with the trace on (`TRACE=1`), and on every unit of `make pnr` alone at the parameters it is laid out with in `syn/config.mk` |
-| `make test` | Unit testbenches (`dv/run_unit.py`), then every program of `dv/tests/cases` and the random programs on the RTL in both modes with and without injected retries, each thread's commit log compared with the ISS (`dv/run_tests.py`), and a set of them on a second build of the core with two threads |
+| `make test` | Unit testbenches (`dv/run_unit.py`), then every program of `dv/tests/cases` and the random programs on the RTL in both modes with and without injected retries, each thread's commit log compared with the ISS (`dv/run_tests.py`), and a set of them on a second build of the core with two threads. Every simulation starts from a random initial state drawn from the seed of its run (`dv/tb/README.rst`, Initial state) |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make model` | The Murphi models (needs the Debian package `rumur`), outside CI |
 | `make measure` | Only the measurement runs, printing one `RESULT` line each |
