@@ -131,9 +131,8 @@ unit, which the layout item below does not meet.
   only.
 - The RTL is not formatted with Verible. `verible-verilog-format --verify`
   with its default options (no flags file is kept) would change 17 of the
-  28 files of `rtl/`, about 1400 lines, mostly the alignment of port lists
-  and declarations in `eel_core.sv`, `eel_sched.sv`, `eel_flow.sv` and
-  `eel_ctl.sv`. No file was reformatted, because the layouts and the old text
+  28 files of `rtl/`, about 1400 lines, most of them in `eel_core.sv`,
+  `eel_sched.sv`, `eel_flow.sv` and `eel_ctl.sv`. No file was reformatted, because the layouts and the old text
   of the mutation table were made on the sources as they stand.
 - CI takes longer than its aim. The requirements aim at half an hour for
   `.ci/run` once coverage, formal and mutants are part of it, and the last
