@@ -142,10 +142,11 @@ endpoint is missing, and it reports the slack of each without failing on it.
        register alone at four threads.
      - ``make synth`` (cells per unit) and ``make pnr``, whose results are
        given in ``doc/synthesis.rst`` (Layout). With the moved port delays
-       of row 27, three of the nine units pass so far: ``eel_du``,
-       ``eel_xu`` and ``eel_fetch_issue``. ``eel_fetch`` at one thread passed
-       only under the earlier post-tree constraints, and ``eel_regfile`` at
-       two threads and 16 registers has not finished a layout.
+       of row 27, five of the nine units pass: ``eel_du``, ``eel_xu``,
+       ``eel_fetch_issue``, ``eel_bypass`` and ``eel_ctl``. ``eel_fetch`` at
+       one thread passed only under the earlier post-tree constraints, and
+       ``eel_regfile`` at two threads and 16 registers has not finished a
+       layout.
    * - 13
      - Dynamic mode: a load writes R1 (usable at distance 4), a younger
        packet writes R1 only under a false predicate (distance 2). A
@@ -308,8 +309,8 @@ budget faults that the review found.
        through ``eel_flow`` 1079.0 ps against 140 ps, and ``syn/budget.py`` lists no path short of
        its allowances. ``make pnr`` of ``eel_fetch_issue`` with the moved
        port delays meets setup and hold at both corners (WC setup
-       +32.6 ps). ``eel_sched`` and ``eel_flow`` have no layout with the
-       moved port delays yet.
+       +32.6 ps). ``eel_sched`` and ``eel_flow`` have no finished layout
+       with the moved port delays.
    * - 24
      - With a clock uncertainty u in the SDC, the grant path is timed in
        three unit runs, each subtracting u, while ``make synth`` subtracts it
@@ -328,11 +329,10 @@ budget faults that the review found.
        ``make synth-unit`` of ``eel_sched`` with the entry micro-op behind a
        wait and without the debug micro-op change (158.1 ps of setup
        slack). ``make pnr`` with the moved port delays meets setup and hold
-       at both corners in ``eel_du``, ``eel_xu`` and ``eel_fetch_issue``.
-       ``eel_bypass`` fails the check that its corner timing agrees with
-       the flow's report, and ``eel_flow``, ``eel_sched``, ``eel_ctl``,
-       ``eel_fetch`` and ``eel_regfile`` have no layout with the moved port
-       delays yet.
+       at both corners in ``eel_du``, ``eel_xu``, ``eel_fetch_issue``,
+       ``eel_bypass`` and ``eel_ctl``. ``eel_flow``, ``eel_sched``,
+       ``eel_fetch`` and ``eel_regfile`` have no finished layout with the
+       moved port delays.
    * - 25
      - ``eel_fetch`` laid out at two threads has a four-input grant select
        with two queues per grant bit, while the full core has four queues
@@ -349,7 +349,7 @@ budget faults that the review found.
        moved port delays meets setup and hold at both corners (WC +32.6 ps
        of setup). The one-thread ``eel_fetch`` beside it passed under the
        earlier post-tree constraints (``doc/synthesis.rst``, Earlier
-       layouts) and has no layout with the moved port delays yet.
+       layouts) and has no finished layout with the moved port delays.
    * - 26
      - A per-path limit from a summary input of ``eel_sched`` to a grant
        output adds the ports' input and output delays, which those ports keep
@@ -365,7 +365,7 @@ budget faults that the review found.
        added pairs without a limit, which were then given limits, and it
        finds no problem since (``doc/synthesis.rst``, Unit port budgets and
        Results). ``make synth-unit`` of ``eel_sched`` as in row 24.
-       ``eel_sched`` has no layout with the moved port delays yet.
+       ``eel_sched`` has no finished layout with the moved port delays.
 
 Later faults
 ------------
@@ -405,9 +405,9 @@ run.
        units in the assembled core. ``syn/pnr_report.py`` fails a unit whose
        clock tree log lacks the hook's lines.
      - ``make pnr`` on the moved delays (``doc/synthesis.rst``, Layout),
-       which three of the nine units pass so far (``eel_du``, ``eel_xu`` and
-       ``eel_fetch_issue``). ``eel_fetch`` passed only under the earlier
-       constraints. The timing report of each unit laid out shows the moved
+       which five of the nine units pass (``eel_du``, ``eel_xu``,
+       ``eel_fetch_issue``, ``eel_bypass`` and ``eel_ctl``). ``eel_fetch``
+       passed only under the earlier constraints. The timing report of each unit laid out shows the moved
        delays and limits on its port and pass-through paths after the tree.
    * - 28
      - Interleaved mode, thread 1 ready in every own turn. An entry micro-op

@@ -1018,6 +1018,20 @@ corner timing agrees with the flow's final report.
      - +202.7
      - +14.0
      - Pass
+   * - ``eel_ctl``
+     - WC
+     - 8908
+     - 1024.5
+     - +38.9
+     - +44.9
+     - Pass
+   * - ``eel_ctl``
+     - BC
+     - 8908
+     - 1024.5
+     - +310.4
+     - +14.2
+     - Pass
    * - ``eel_bypass``
      - WC
      - 5712
@@ -1047,16 +1061,24 @@ beside three other layouts and the simulations, and because the pass alone
 would have taken about two hours. No violation count of a finished pass was
 reached, so it is not known whether the lower density helps the router.
 
-``eel_fetch`` at one thread was not laid out with the moved delays. Its last
-layout, with the earlier post-tree constraints below, passed. ``eel_fetch``
-is the layout-only size of one thread (``doc/interface.rst``), and the S
-select and R register that it holds at that size are the four-thread ones of
-``eel_fetch_issue``.
+``eel_sched``, ``eel_flow`` and ``eel_fetch`` at one thread have no finished
+layout with the moved delays. Their runs on the current sources were started
+together with that of ``eel_ctl`` and had not finished after 2 hours
+45 minutes on a machine shared with simulations and CI. ``eel_sched`` was
+still repairing setup after global routing, with 12 endpoints short by
+27 ps to 34 ps at WC, the worst on ``perf_issue_tid_o`` and ``grant_o[8]``.
+On the netlist of ``make synth`` the unit met its budgets with 96.1 ps, the
+worst path from ``irq_next_i`` to ``perf_issue_tid_o``. ``eel_flow`` was in its second pass of detailed routing, and
+``eel_fetch`` in its first. ``eel_fetch`` passed its last layout, with the
+earlier post-tree constraints below. It is the layout-only size of one thread
+(``doc/interface.rst``), and the S select and R register that it holds at that
+size are the four-thread ones of ``eel_fetch_issue``.
 
-The layouts ran two to four at a time with two threads each, on a machine
-shared with simulations and ``make synth``. ``eel_du`` took 51 minutes from
-synthesis to the corner report, ``eel_fetch_issue`` 79 minutes, ``eel_bypass``
-38 minutes and ``eel_xu`` 2 hours 16 minutes.
+The layouts ran two to four at a time with one or two threads each, on a
+machine shared with simulations and ``make synth``. ``eel_du`` took 51 minutes
+from synthesis to the corner report, ``eel_fetch_issue`` 79 minutes,
+``eel_bypass`` 38 minutes, ``eel_xu`` 2 hours 16 minutes and ``eel_ctl`` 2 hours
+9 minutes.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
