@@ -1250,12 +1250,62 @@ testbench and compares the results with the simulator. It runs ``JOBS`` runs
 at a time. The netlist is never committed, and the runs are not part of CI.
 
 On the netlist of the current sources (281673 cells, with the own-turn rule
-of interleaved mode) ``k_sad`` in mode 0 passed (1485 cycles, the 33 output
-words equal to the NumPy model, registers and memory equal to the ISS,
-every control output known after reset, 540 s), run with ``dv/gate/run.py
---case k_sad --mode 0``. The runs of ``i_irq_latency`` (``--only
-i_irq_latency``) had no verdict when this was written. The table below is of
-the netlist of the sources before that rule.
+of interleaved mode) six runs passed, each with registers and memory equal
+to the ISS and every control output known after reset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Mode
+     - Seed
+     - Data, fetch retry rate, spurious wake rate
+     - Cycles
+     - Run with
+   * - ``k_sad``
+     - 0
+     - 1
+     - none
+     - 1485
+     - ``--case k_sad --mode 0``
+   * - ``k_sad``
+     - 0
+     - 11
+     - 10 %, 10 %, 2 %
+     - 2025
+     - ``--only k_sad``
+   * - ``k_sad``
+     - 1
+     - 12
+     - 10 %, 10 %, 2 %
+     - 1837
+     - ``--only k_sad``
+   * - ``c_memop_shared``
+     - 0
+     - 11
+     - 10 %, 10 %, 2 %
+     - 1155
+     - ``--only c_memop_shared``
+   * - ``i_irq_latency``
+     - 0
+     - 1
+     - none
+     - 7248
+     - ``--only i_irq_latency``
+   * - ``i_irq_latency``
+     - 1
+     - 1
+     - none
+     - 7248
+     - ``--only i_irq_latency``
+
+The ``k_sad`` outputs equal the NumPy model, ``c_memop_shared`` took 57 lock
+retries in three threads, and each ``i_irq_latency`` run replayed its 18
+interrupt entries in the ISS. The runs took 9 to 62 minutes each, two at a
+time on a loaded machine. ``k_fir``, ``soak_9``, ``c_replay_other_thread``,
+``four_threads``, ``a_step``, ``a_debug_regs`` and ``c_memop_shared`` in
+mode 1 were not run to a verdict on this netlist and were stopped for time.
+The table below is of the netlist of the sources before that rule.
 
 .. list-table::
    :header-rows: 1
