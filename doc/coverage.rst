@@ -216,16 +216,15 @@ Results
 -------
 
 On the current sources, with the own-turn rule of interleaved mode in
-``eel_sched``, ``make coverage`` in a run of ``.ci/run`` (eight jobs, 2556 s
-on a machine shared with layout runs) gave 795 of 795 line points and 875 of
-878 branch points, and every cover point was hit. Three branch points were
-missed. One is the age saturation of ``eel_sched`` described below. The
-other two had been hit on the earlier sources. They are the arm of
-``eel_sched`` that passes a cancelled entry micro-op on as the committed
-wait, and the read of SSR in ``eel_flow`` that forwards the IE bit of an
-interrupt entry (``irq_fwd``). Both are still reachable, and the two cases
-below reach them. The run above did not hold these cases, and ``make
-coverage`` has not been run with them.
+``eel_sched`` and the simulations started from a random initial state,
+``make coverage`` in a run of ``.ci/run`` (eight jobs, 1888 s on a machine
+shared with layout runs) gave 795 of 795 line points and 877 of 878 branch
+points, and every cover point was hit. The one missed branch point is the age
+saturation of ``eel_sched`` described below. Two arms that the own-turn rule
+had put out of reach of the earlier cases are reached by the two cases below:
+the arm of ``eel_sched`` that passes a cancelled entry micro-op on as the
+committed wait, and the read of SSR in ``eel_flow`` that forwards the IE bit
+of an interrupt entry (``irq_fwd``).
 
 Both arms need an entry micro-op in a turn that is not its thread's own. In
 interleaved mode every turn now stays with its owner (``EntryOwnTurn`` of

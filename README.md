@@ -94,7 +94,7 @@ sources where that document gives earlier ones.
 | Cells of `eel_ctl`: 8000 | 7104 | `make synth` |
 | Cells of the full core with the trace off: about 240000 | 281673, over | `make synth` |
 | Proofs at two threads and reduced register counts of the reservation bound, the scoreboard and commit atomicity (*Requirements*, Verification and sign-off) | 5 of 5 proofs pass on the current sources (two threads, eight registers in the register file), the fifth proving that the interrupt request flag of `eel_ctl`, on which the reservation bound's one left-out turn depends, is the valid bit of the next cycle's request. Each of the eight planted faults makes its proof fail | `make formal`, `formal/run.sh --faults` (`doc/formal.rst`) |
-| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (795 points), branches 99.7% (875 of 878; the saturation of a request age that only feeds the `IrqLatency` assertion, and two interrupt-entry arms that the own-turn rule of interleaved mode put out of reach of the current cases), all 38 test-plan and 12 RTL cover points hit, on the final RTL | `make coverage` (`doc/coverage.rst`) |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (795 points), branches 99.9% (877 of 878; the saturation of a request age that only feeds the `IrqLatency` assertion), all 38 test-plan and 12 RTL cover points hit, on the current sources | `make coverage` (`doc/coverage.rst`) |
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed and row 9 proved equivalent with eqy, none waived, on the current sources | `make mutants` (`doc/mutants.rst`) |
 | Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 34 of 34 runs give their expected result on the current sources, the registered W decision, the reserved thread's interrupt entry, the entry holds of both modes and the memop hold of interleaved mode included | `make model` (`doc/models.rst`) |
 | Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | On the current sources 120 new programs, three of each of the twenty shapes in two campaigns, 1038 runs in both modes with control tests, overlapping AXI transfers and resets in mid-traffic, none failed. The three programs that failed in the campaign before the own-turn rule of interleaved mode (13-cycle `IrqLatency` stops of two forms fixed since) pass all their runs, the failing ones included. No run differed from the ISS, hung or showed an X. The earlier campaigns (2760, 1600 and 133 programs) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=8300000 SOAK_SEEDS=60` and `make soak SOAK_FIRST=8400000 SOAK_SEEDS=60`, the reruns with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
@@ -163,13 +163,9 @@ unit, which the layout item below does not meet.
   port stayed busy for at most 3 cycles in a row, and the access was answered
   at least 13 cycles after the halted thread's last branch), and is driven only by the `eel_flow` unit testbench and
   checked by `DebugNotRemoved` and `DebugCommits` in every run.
-- Line coverage is 100% and branch coverage 875 of 878. The missed branches
-  are the saturation of a request age that only the `IrqLatency` assertion
-  reads, which no run reaches, and two arms that were hit before the own-turn
-  rule of interleaved mode and need the entry micro-op close behind another
-  packet of its thread: the cancelled entry passed on as a committed wait in
-  `eel_sched`, and the SSR read that forwards IE at an entry in `eel_flow`.
-  No case reaches them yet (`doc/coverage.rst`).
+- Line coverage is 100% and branch coverage 877 of 878. The missed branch
+  is the saturation of a request age that only the `IrqLatency` assertion
+  reads, which no run reaches (`doc/coverage.rst`).
 - The fetch and decode fairness bound is stated in grants and checked by
   assertions in `eel_fetch` in every simulation. The top-level measurement
   (`m_fetch_fair`) reports the longest waits in cycles without a bound,
