@@ -78,7 +78,7 @@ sources where that document gives earlier ones.
 | Target | Measured | Measured by |
 |---|---|---|
 | Issue bound: a ready, reserved thread issues at least once every four cycles in both modes, under random load and retries from the other threads, proved and measured (*Requirements*, Targets) | 4 cycles in both modes (`m_resv`, 644 intervals in each mode); proved by `sched_resv` | `make test`, `make formal` (`doc/formal.rst`) |
-| Interrupt latency: at most 12 cycles from the assertion of a reserved thread's line to its first handler packet issuing, worst case over random traffic (*Requirements*, Targets) | 12 cycles, the worst of 36 interrupts (18 in each mode, `i_irq_latency`, mean 7.8 in interleaved and 7.2 in dynamic mode). The worst case worked out in `doc/microarchitecture.rst` (Interrupts and debug access) is 12 cycles in both modes, and `IrqLatency` checks it in every run. The worst measured was 9 cycles while an entry micro-op could take another thread's turn, which interleaved mode no longer allows | `make test` |
+| Interrupt latency: at most 12 cycles from the assertion of a reserved thread's line to its first handler packet issuing, worst case over random traffic (*Requirements*, Targets) | 12 cycles, the worst of 36 interrupts (18 in each mode, `i_irq_latency`, worst 12 and mean 8.2 in interleaved mode, worst 9 and mean 7.3 in dynamic mode). The worst case worked out in `doc/microarchitecture.rst` (Interrupts and debug access) is 12 cycles in both modes, and `IrqLatency` checks it in every run. The worst measured was 9 cycles while an entry micro-op could take another thread's turn, which interleaved mode no longer allows | `make test` |
 | MAC utilization: four threads running a 16-bit FIR with TCM hits sustain at least 90% of eight MACs per cycle (*Requirements*, Targets) | 93.7% (`k_fir`, 32 taps and 256 outputs per thread, interleaved), with no bank-conflict retry | `make test` |
 | Dynamic-mode speedup: one thread running dependent ALU-only packets reaches at least 1.8 times its interleaved packet rate (*Requirements*, Targets) | 2.00 (`m_dyn_chain`) | `make test` |
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make test` |
@@ -98,7 +98,7 @@ sources where that document gives earlier ones.
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed and row 9 proved equivalent with eqy, none waived, on the current sources | `make mutants` (`doc/mutants.rst`) |
 | Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 34 of 34 runs give their expected result on the current sources, the registered W decision, the reserved thread's interrupt entry, the entry holds of both modes and the memop hold of interleaved mode included | `make model` (`doc/models.rst`) |
 | Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | On the current sources 120 new programs, three of each of the twenty shapes in two campaigns, 1038 runs in both modes with control tests, overlapping AXI transfers and resets in mid-traffic, none failed. The three programs that failed in the campaign before the own-turn rule of interleaved mode (13-cycle `IrqLatency` stops of two forms fixed since) pass all their runs, the failing ones included. No run differed from the ISS, hung or showed an X. The earlier campaigns (2760, 1600 and 133 programs) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=8300000 SOAK_SEEDS=60` and `make soak SOAK_FIRST=8400000 SOAK_SEEDS=60`, the reruns with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
-| CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 85.7 minutes on the final sources from a fresh clone with an empty HOME, on eight cores shared with three layout runs and two gate-level simulations; 49 minutes on two cores on the sources before the last interrupt and debug changes | `.ci/run` |
+| CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 82.3 minutes on the current sources from a fresh clone with an empty HOME, on eight cores shared with three layout runs and gate-level simulations; 49 minutes on two cores on the sources before the last interrupt and debug changes | `.ci/run` |
 
 The four performance figures and the fairness report are those of the
 `RESULT` lines of `make test` in the last `.ci/run` on the current sources,
@@ -136,11 +136,11 @@ unit, which the layout item below does not meet.
   the sources as they stand.
 - CI takes longer than its aim. The requirements aim at half an hour for
   `.ci/run` once coverage, formal and mutants are part of it, and the last
-  run on the current sources took 85.7 minutes on eight cores shared with
-  three layout runs and two gate-level simulations (`.ci/run`). Most of the
-  time goes to `make coverage` (2556 s), which runs the unit suites and the
+  run on the current sources took 82.3 minutes on eight cores shared with
+  three layout runs and gate-level simulations (`.ci/run`). Most of the
+  time goes to `make coverage` (1888 s), which runs the unit suites and the
   whole top-level suite again on instrumented builds, and to the top-level
-  suite of `make test` (1391 s, 846 results).
+  suite of `make test` (1400 s, 864 results).
 - `PC` can read with bits 1:0 set. `rte` and a loop back edge jump to ELR,
   SA0 or SA1 as written, while `jumpr` clears the two bits, so a thread whose
   ELR, SA0 or SA1 was written with them set and that is halted behind such a
@@ -283,12 +283,12 @@ runs, with the tools already installed. The whole of `.ci/run` on the
 sources before the last interrupt and debug changes (736 top-level results,
 12 of them known issues), from a fresh clone with an empty HOME and pinned to
 two cores with `taskset`, took 49 minutes beside layout runs on the other
-cores of the machine. On the current sources it passed in 85.7 minutes from
+cores of the machine. On the current sources it passed in 82.3 minutes from
 a fresh clone with an empty HOME, on eight cores shared with three layout runs
-and two gate-level simulations: lint, the 8 unit suites, 846 top-level
-results passed with none failed and none known, elab, 4 of 4 proofs,
-coverage of 795 of 795 lines and 875 of 878 branches with all 50 cover
-points hit, and 29 mutants killed with row 9 surviving as recorded
-equivalent. It has not been timed on two cores. The longest chain of `make
+and gate-level simulations: lint, the 8 unit suites, 864 top-level results
+passed with none failed and none known (1400 s), elab, 5 of 5 proofs,
+coverage of 795 of 795 lines and 877 of 878 branches with all 50 cover points
+hit (1888 s), and 29 mutants killed with row 9 surviving as recorded
+equivalent (785 s). It has not been timed on two cores. The longest chain of `make
 test` and `make coverage` is the register file unit testbench, whose two
 configurations each build and then run 100,000 cycles one after the other.
