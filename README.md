@@ -83,7 +83,7 @@ sources where that document gives earlier ones.
 | Dynamic-mode speedup: one thread running dependent ALU-only packets reaches at least 1.8 times its interleaved packet rate (*Requirements*, Targets) | 2.00 (`m_dyn_chain`) | `make test` |
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make test` |
 | Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +25.8 ps, 0 of 23975 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load | `make synth` (`doc/synthesis.rst`) |
-| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. With the port delays kept after the clock tree, five of the nine layout units are routed with no DRC violation and meet setup and hold at both corners: `eel_du`, `eel_xu`, `eel_fetch_issue`, `eel_bypass` and `eel_ctl` (worst setup +8.4 ps at WC in `eel_bypass`, worst hold +5.3 ps at BC in `eel_du`). `eel_sched`, `eel_flow` and `eel_fetch` had not finished (`eel_sched` 27 ps to 34 ps short at WC on 12 endpoints after global routing), and `eel_regfile` at two threads and 16 registers has not finished a layout in two attempts (the second stopped in its first detailed-routing pass, +41.4 ps of setup at WC after global routing) | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
+| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. With the port delays kept after the clock tree, five of the nine layout units are routed with no DRC violation and meet setup and hold at both corners: `eel_du`, `eel_xu`, `eel_fetch_issue`, `eel_bypass` and `eel_ctl` (worst setup +8.4 ps at WC in `eel_bypass`, worst hold +5.3 ps at BC in `eel_du`). `eel_sched`, `eel_flow` and `eel_fetch` had not finished (`eel_sched` up to 27.0 ps short at WC on 9 endpoints after the setup repair of global routing), and `eel_regfile` at two threads and 16 registers has not finished a layout in two attempts (the second stopped in its first detailed-routing pass, +41.4 ps of setup at WC after global routing) | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
 | Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | On the netlist of the current sources (281673 cells) six runs pass against the ISS: `k_sad` in mode 0 without and with data and fetch retries and in mode 1 with them (outputs equal to the NumPy model), `c_memop_shared` in mode 0 with lock retries, and `i_irq_latency` in both modes (18 interrupt entries each). The other runs of the list were stopped for time without a verdict. On the netlist of 277394 cells of the sources before the own-turn rule, 16 runs, 15 with a verdict, all passing: the twelve of the list before the interrupt and control cases were added (`k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, `soak_9` and `four_threads` in both modes, ten with data and fetch retries, with bank conflicts, L2 misses and lock retries, 55 minutes with two jobs), `i_irq_latency` in mode 1 (reserved thread 0, 18 interrupt entries placed in the ISS replay from its writes), `a_step` in both modes (seven steps with PC and registers read after each) and `a_debug_regs` in mode 0 (halt at the wait, whole window read, four window writes). `i_irq_latency` in mode 0 was stopped by hand after 12 minutes without a verdict, and `a_debug_regs` in mode 1 was not run. Every control output known after reset | `dv/gate/run.py --case k_sad --mode 0` and `dv/gate/run.py --only` with `k_sad`, `c_memop_shared` and `i_irq_latency` on the current netlist. On the earlier netlist `make gatesim` (the twelve runs of the list before the interrupt and control cases were added), then the runs of `i_irq_latency` and `a_step` with `dv/gate/run.py --only` and `a_debug_regs` with `--case` (`doc/synthesis.rst`) |
 | Cells of `eel_fetch`: 30000 | 90198, over | `make synth` |
 | Cells of `eel_sched`: 10000 | 4425 | `make synth` |
@@ -118,10 +118,9 @@ unit, which the layout item below does not meet.
   `eel_du`, `eel_xu`, `eel_fetch_issue`, `eel_bypass` and `eel_ctl` are
   routed with no DRC violation and meet setup and hold at both corners.
   The layouts of `eel_sched`, `eel_flow` and `eel_fetch` at one thread were
-  started with that of `eel_ctl` and had not finished. `eel_sched` was still
-  repairing setup after global routing, 27 ps to 34 ps short at WC on 12
-  endpoints, the worst on `perf_issue_tid_o` and `grant_o[8]`, so it may
-  miss setup at WC. `eel_regfile` at two threads and 16 registers has not
+  started with that of `eel_ctl` and had not finished. The setup repair of
+  `eel_sched` after global routing left 9 endpoints up to 27.0 ps short at
+  WC, the worst on `perf_issue_tid_o`, so it is likely to miss setup at WC. `eel_regfile` at two threads and 16 registers has not
   finished a layout in two attempts: the first left 15376 violations after
   three passes of detailed routing, and the second, at a lower placement
   density, was stopped in its first pass for lack of memory and time beside
