@@ -1064,15 +1064,15 @@ reached, so it is not known whether the lower density helps the router.
 ``eel_sched``, ``eel_flow`` and ``eel_fetch`` at one thread have no finished
 layout with the moved delays. Their runs on the current sources were started
 together with that of ``eel_ctl`` and had not finished after 3 hours
-20 minutes on a machine shared with simulations and CI. The setup repair of
+45 minutes on a machine shared with simulations and CI. The setup repair of
 ``eel_sched`` after global routing ended with 9 endpoints short by up to
 27.0 ps at WC, the worst on ``perf_issue_tid_o``, and the run was repairing
 hold. On the netlist of ``make synth`` the unit met its budgets with 96.1 ps,
 the worst path from ``irq_next_i`` to ``perf_issue_tid_o``. Unless detailed
 routing recovers it, the layout will miss setup at WC by about 27 ps.
-``eel_flow`` was in its fourth
-pass of detailed routing, with 436 violations left after the third, and
-``eel_fetch`` in its first. ``eel_fetch`` passed its last layout, with the
+``eel_flow`` was in detailed routing
+with 2 violations left after 16 passes, and ``eel_fetch`` in its first pass.
+The runs were stopped there. ``eel_fetch`` passed its last layout, with the
 earlier post-tree constraints below. It is the layout-only size of one thread
 (``doc/interface.rst``), and the S select and R register that it holds at that
 size are the four-thread ones of ``eel_fetch_issue``.
