@@ -193,9 +193,8 @@ and E2, which ``eel_sched`` keeps:
 In interleaved mode a thread that is ready issues in every own turn. Only its
 own state and the answers to its own accesses can cost it a turn, such as a
 hazard, a wait, its write pass, the own turn after its write pass for a memop
-first pass, a park or its own interrupt. The one exception is the memop
-starvation hold of a woken thread whose access met another thread's lock
-(Memops), which the starvation bound needs.
+first pass, a park, its own interrupt or its own lock-read closed for a
+woken thread (Memops).
 ``TurnOwnerIssues`` of ``eel_sched`` asserts the rule in every simulation.
 
 Two memop holds serve the reserved thread's interrupt entry (``entry_hold``
@@ -205,9 +204,12 @@ of ``eel_sched_irq``):
   request arrives, while ``irq_next_o`` of ``eel_ctl`` shows the request of
   the next cycle, IE is set and no request or entry micro-op of the thread is
   pending. Its write pass would otherwise take the own turn that the entry
-  micro-op needs (Interrupts and debug access). A handler packet of the
-  vector buffer that holds a memop is therefore not held, although the line
-  is still high and IE still set when it issues.
+  micro-op needs (Interrupts and debug access). The held turn is then owed
+  to the entry. ``eel_sched_irq`` keeps the request, with the line that
+  arrives in the next cycle, until the thread's entry micro-op is sent, so
+  the entry follows even if the line drops before the micro-op's turn. A
+  handler packet of the vector buffer that holds a memop is not held,
+  although the line is still high and IE still set when it issues.
   ``irq_next_o`` is formed from IRQ_RAW, IRQ_ENABLE and IRQ_CFG through an OR
   of the routed lines, so it adds that OR and one gate of the memop hold to
   the S path.
@@ -868,31 +870,41 @@ the write-unlock merged into ``st``, so a memop packet has one record. The
 write micro-op commits nothing else, never redirects and never parks or
 faults. A step or a wait of a memop packet ends at the write micro-op's W.
 
-To bound starvation, a new memop first pass is held while another thread has
-been woken and has not re-issued its parked packet. In interleaved mode only a
-woken thread whose parked access shares a bank with another thread's lock
-counts, so a thread parked on an L2 miss or on a bank of its own costs no
-other thread a turn. The hold rests on these rules, each found necessary by
-the protocol model (``doc/models.rst``):
+To bound starvation, a new memop first pass must not lock a bank ahead of a
+thread that has been woken from it and has not re-issued its parked packet.
+In dynamic mode the first pass is held in S while any other thread is woken.
+In interleaved mode it issues in its own turn, and the check is made in E1,
+where its bank is known. ``eel_sched`` keeps, for each thread, the TCM banks
+on which its last requests met another thread's lock. When a memop first pass
+issues, the banks of every other woken thread are registered for it and
+reach ``eel_du`` in E1 (``closed_banks_o``). If the lock-read touches one of
+these banks, ``eel_du`` does not send it and answers it RETRY in W itself, and
+``eel_sched`` records a wake for the packet in E2 (``lock_closed_e2_o`` of
+``eel_du``). The thread parks and replays in a later own turn, so only its own
+access costs it turns, and a first pass to another bank is never delayed.
+The rules below were each found necessary by the protocol model
+(``doc/models.rst``):
 
 * A thread counts as woken while a wake is recorded for its packet in E3, W or
   W+1, before the park is seen, and after that until it re-issues or commits.
+  The banks are taken when the first pass issues, so a first pass issued after
+  the woken thread's replay reaches E2 behind it.
 * A thread's access meets a lock when one of its TCM requests touches the
   bank of a lock-read that another thread sent in one of the three cycles
   before, because the lock is held until the write-unlock four cycles after
   the lock-read. ``eel_sched`` compares the banks of the data requests
-  (``dmem_req_o`` of the core) in E2 and keeps the result of each thread's
-  last requests, which for a woken thread are those of its parked packet. A
-  lock-read that was itself retried still counts, which can only hold a first
-  pass that did not need it. The bank of a held first pass is not known in S,
-  so a first pass to any bank is held.
-* A woken thread may always re-issue its own parked memop, even while another
-  thread is woken, or two woken memop threads deadlock.
+  (``dmem_req_o`` of the core) in E2 and keeps the banks of each thread's
+  last requests that met a lock, which for a woken thread are those of its
+  parked packet. A lock-read that was itself retried still counts. A lock-read
+  closed in E1 is not sent and clears the thread's banks, so two woken
+  threads never close each other's replays for ever.
+* In dynamic mode a woken thread may always re-issue its own parked memop,
+  even while another thread is woken, or two woken memop threads deadlock.
 * A thread issues no memop first pass in its first own turn after its own
   write pass, so the unlock wake, which the memory sends in the cycle after the
-  write-unlock request, reaches the hold first.
-* The reserved thread is exempt from the hold, so its memops can starve other
-  threads that use the same bank.
+  write-unlock request, reaches the woken state first.
+* The reserved thread is exempt, so its memops can starve other threads that
+  use the same bank.
 
 With these rules a non-reserved thread meets the lock of another thread's new
 first pass at most once before one of its attempts finds the bank free.

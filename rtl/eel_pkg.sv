@@ -12,6 +12,7 @@ package eel_pkg;
   localparam int unsigned LineBytes = 16;
   localparam int unsigned LineW = 128;
   localparam int unsigned AxiAddrW = 12;
+  localparam int unsigned NumBanks = 8;
 
   // register ids beyond the general registers
   localparam logic [RegIdW-1:0] IdM0 = 6'd32;
@@ -38,6 +39,8 @@ package eel_pkg;
   typedef logic [TidW-1:0] tid_t;
   typedef logic [RegIdW-1:0] reg_id_t;
   typedef logic [NumRegIds-1:0] reg_mask_t;
+  // one bit per TCM bank, address bits 5:3
+  typedef logic [NumBanks-1:0] bank_mask_t;
 
   typedef enum logic [1:0] {
     RSP_OK    = 2'd0,
