@@ -65,7 +65,9 @@ with what eel_fetch can build from it:
 * ``write`` is set exactly when a live first pass of a memop is in E3, and
   names its thread,
 * ``dbg`` names the halted thread of a valid debug request, and ``irq`` names
-  an existing thread whose interrupt request is valid with IE set,
+  an existing thread for which ``irq_req_o`` shows a valid request, and whose
+  request of ``eel_ctl`` is valid with IE set or whose request ``eel_sched``
+  keeps for a held turn (``irq_owed``), whatever IE,
 * a queue head or vector packet is granted only to a RUNNING thread that
   exists, and in interleaved mode only in its own turn.
 
@@ -90,7 +92,8 @@ The reserved thread is eligible in a cycle when all of the following hold:
 * no redirect and no park or exception decision names it,
 * no halt is pending and it is not single-stepping,
 * no packet of it with ``is_wait`` is in flight or waiting for its decision,
-* no interrupt is pending for it and no entry micro-op of it is in flight,
+* no interrupt is pending or kept for it and no entry micro-op of it is in
+  flight,
 * it is not its own turn with a memop at its head and IE set while its own
   request arrives in the next cycle,
 * the scheduling configuration has not changed in this or the three previous
@@ -101,9 +104,10 @@ configuration, in a turn that was not its own, may still be within distance 4
 and hold the first own turn. Interrupt cycles are left to the interrupt
 latency check.
 
-The memop rule leaves out exactly the own turn that the entry hold of
-``eel_sched_irq`` gives to the entry micro-op. In other turns the hold costs
-the thread nothing, so those cycles still count. Because each cycle is judged
+The memop rule leaves out the own turn that the entry hold of
+``eel_sched_irq`` takes from a memop first pass, and only because the
+thread's entry micro-op then follows. In other turns the hold costs the
+thread nothing, so those cycles still count. Because each cycle is judged
 one cycle later, the rule is written on the arrival of the thread's own request
 and not on ``irq_next_i``, on which ``eel_sched`` holds. A flag raised without
 the thread's own request, for example by a line routed to another thread, is
@@ -112,6 +116,17 @@ of the next cycle's request, which is assumed here and proved on ``eel_ctl``
 (Request flag). Without that assumption the proof fails on exactly such a
 flag.
 
+A left-out turn that issues nothing must be followed by the thread's entry
+micro-op, granted by the next own turn, unless one of these comes first: a
+park or exception decision of the thread, a pending halt, a step, or a change
+of the reservation. The request may drop and IE may be cleared in the
+meantime, because both inputs are free. The cycles in which ``eel_sched`` keeps the
+request (``irq_owed``) are left out like a pending request, so the harness
+also asserts that a kept request rises only in the cycle after the thread's
+own request arrived, two cycles after its own turn, and lasts at most three
+cycles. A kept request therefore leaves out no more of the thread's
+cycles than one entry takes.
+
 The harness counts consecutive eligible cycles without an issue and asserts
 that the count stays below 4. An issue is a packet of the thread in the R-stage
 record one cycle later, which includes the write micro-op of a memop and
@@ -119,9 +134,9 @@ excludes an entry micro-op. The harness also asserts that an eligible cycle in
 the thread's own turn issues.
 In simulation, ``eel_sched`` checks the same rules with ``ResvBound``,
 ``ResvEligibleIssues``, ``ResvNotForeignTurn`` and ``ResvTurnKept``. Their
-memop rule takes ``irq_next_i`` in place of the request that follows and also
-leaves out the other turns. With a correct flag they leave out the same own
-turns as the proof.
+memop rule leaves out the own turn in which ``entry_hold`` holds the first
+pass, and ``ResvHeldEntry`` asserts that the entry micro-op follows it by the
+next own turn, with the same exceptions as the proof.
 
 The same proof asserts the thread state after a committed wait, other than
 on the first pass of a memop. In the next cycle the thread is not RUNNING
@@ -326,6 +341,11 @@ same sources. Every planted fault below makes its proof fail.
        thread, so a request of another thread holds its memop first pass
      - an eligible own turn without an issue, with only the other thread's
        request arriving in the next cycle
+   * - ``sched_resv``
+     - ``eel_sched_irq.sv``
+     - the entry hold keeps no request for the held turn
+     - a held own turn with no entry micro-op by the next own turn, IE
+       having been cleared after the held turn
    * - ``sched_scoreboard``
      - ``eel_sched_issue.sv``
      - the E2 stage is left out of the hazard check

@@ -205,14 +205,11 @@ of ``eel_sched_irq``):
   the next cycle, IE is set and no request or entry micro-op of the thread is
   pending. Its write pass would otherwise take the own turn that the entry
   micro-op needs (Interrupts and debug access). The held turn is then owed
-  to the entry. ``eel_sched_irq`` keeps the request, with the line that
-  arrives in the next cycle, until the thread's entry micro-op is sent, so
-  the entry follows even if the line drops before the micro-op's turn. A
-  handler packet of the vector buffer that holds a memop is not held,
-  although the line is still high and IE still set when it issues.
-  ``irq_next_o`` is formed from IRQ_RAW, IRQ_ENABLE and IRQ_CFG through an OR
-  of the routed lines, so it adds that OR and one gate of the memop hold to
-  the S path.
+  to the entry, as described below. A handler packet of the vector buffer
+  that holds a memop is not held, although the line is still high and IE
+  still set when it issues. ``irq_next_o`` is formed from IRQ_RAW,
+  IRQ_ENABLE and IRQ_CFG through an OR of the routed lines, so it adds that
+  OR and one gate of the memop hold to the S path.
 * In dynamic mode, a memop first pass of the thread whose turn follows the
   reserved thread's turn is held while the reserved thread has a request that
   it can take and its entry micro-op has not yet issued. The turn is then left
@@ -220,6 +217,38 @@ of ``eel_sched_irq``):
   not due. The hold ends when the micro-op issues, which depends only on
   packets of the reserved thread, so it never waits on the held thread and
   cannot deadlock with the memop starvation hold.
+
+A turn is owed when the reserved thread's own hold meets, in its own turn, a
+memop first pass that only a memop hold or a hazard keeps back
+(``memop_free`` of ``eel_sched``). ``eel_sched_irq`` then keeps the request that arrives in
+the next cycle, with its line, until the thread's entry micro-op is sent. The
+kept request counts as a pending request of the thread in every rule of
+``eel_sched``. It holds the thread's issue, sends the micro-op, lets a packet
+that would park take the entry (``irq_park_o``), wakes the thread from
+WAITING and, in dynamic mode, holds the next thread's first pass.
+``eel_fetch`` builds the micro-op from ``irq_req_o`` of ``eel_sched``, which
+carries the kept request. While ``eel_ctl`` still shows a request, the line
+of that request is used, so the kept line is used only once the request has
+gone.
+
+The packet of the thread's previous own turn passes W in the cycle after the
+hold and can clear IE. The micro-op of a kept request is sent all the same
+and is cancelled in W, like any micro-op that finds IE clear (Interrupts and
+debug access). A packet that would park takes the entry only while IE is
+set. Only these events end a kept request without a micro-op:
+
+* a park or exception decision of the thread, which either takes the entry
+  in the W of the parking packet or removes the held packet,
+* a halt or step request of the thread,
+* a change of the reservation.
+
+A line that is still high after a halt, a step or a change of the
+reservation is taken as a new request. A committed wait does not end the
+kept request, which then wakes the thread as a request would. A held turn is
+therefore followed by the thread's entry micro-op by its next own turn,
+unless an older packet of the thread removes the held packet first or the
+control port halts, steps or moves the reservation. ``ResvHeldEntry`` of
+``eel_sched`` asserts this in every simulation.
 
 Thread states are HALTED, RUNNING, WAITING and PARKED. ``wdec_q_o.park`` parks
 the thread in W+1, and its wake, recorded for that packet from the cycle its
@@ -236,10 +265,11 @@ thread states, the scoreboard and the arbitration, and sees only the valid bit
 and scheduling summary of each thread's head packet. ``eel_fetch`` holds the
 packets, moves the granted one into its R register and builds the micro-ops.
 Every signal from ``eel_fetch`` to ``eel_sched`` is a register output, with no
-logic between the register and the port. The grant is the only signal in the
-other direction, and nothing that it drives returns to ``eel_sched`` in the
-same cycle. A path through S therefore crosses two unit boundaries, from the
-summary registers of ``eel_fetch`` through the arbitration of ``eel_sched``
+logic between the register and the port. In the other direction
+``eel_sched`` sends the grant and its view of the interrupt requests
+(``irq_req_o``), a select of registers. Nothing that the grant drives returns
+to ``eel_sched`` in the same cycle. A path through S therefore crosses two
+unit boundaries, from the summary registers of ``eel_fetch`` through the arbitration of ``eel_sched``
 into the select of ``eel_fetch``.
 
 .. list-table::
@@ -276,11 +306,16 @@ into the select of ``eel_fetch``.
      - 32 bits
      - Address of the vector-buffer packet, read with ``vec_issue_o`` of
        ``eel_sched``.
-   * - ``dbg_i``, ``irq_req_i``
+   * - ``dbg_i``
      - from ``eel_ctl``
-     - ``dbg_req_t``, ``irq_req_t`` per thread
-     - The debug request and the routed interrupt requests, both registers of
-       ``eel_ctl``, which ``eel_sched`` receives as well.
+     - ``dbg_req_t``
+     - The debug request, a register of ``eel_ctl``, which ``eel_sched``
+       receives as well.
+   * - ``irq_req_i``
+     - from ``eel_sched``
+     - ``irq_req_t`` per thread
+     - The routed interrupt requests of ``eel_ctl``, with the kept request of
+       the reserved thread in place of a request that has gone.
    * - ``r_pkt_o``
      - to the execution units
      - ``pkt_t``
@@ -493,7 +528,8 @@ The S select and the R register are in ``eel_fetch_issue``, a module of
 vector-buffer packet and the three micro-ops. The grant drives all 478 bits
 of that select, so no other logic is placed on it. The micro-ops are built
 from registers only: the grant's kind bits and thread, ``dbg_i``,
-``irq_req_i`` and the module's own copy of the memop slot of its R packet,
+``irq_req_i``, which ``eel_sched`` selects from registers, and the module's
+own copy of the memop slot of its R packet,
 carried to E3 with the packet's ``is_wait``. ``dbg_packet`` and
 ``irq_packet`` of ``eel_pkg`` build the debug and entry micro-ops.
 
@@ -950,13 +986,17 @@ queue.
 
 The entry is cancelled (cover point ``IrqCancel`` of ``eel_flow_commit``) when
 the micro-op reaches W with IE clear. ``eel_sched`` selects the micro-op only
-while IE is set, so a cancel happens exactly when an older packet of the same
-thread clears IE and commits while the micro-op is on its way. That packet is a
-tfrcr to STATUS with bit 0 clear, or an rte whose SSR has bit 0 clear, and it
-is in R, E1, E2, E3 or W in the cycle in which ``eel_sched`` selects the
-micro-op. It therefore commits zero to four cycles after the selection, while
-the micro-op is between S and E3, and the micro-op reaches W five cycles after
-its selection. A cancelled micro-op writes no register and no trace record.
+while IE is set or the request is kept for a held turn (Scheduling), so a
+cancel happens exactly when an older packet of the same thread clears IE and
+commits while the micro-op is on its way, or after the held turn of a kept
+request. That packet is a tfrcr to STATUS with bit 0 clear, or an rte whose
+SSR has bit 0 clear. Without a kept request it is in R, E1, E2, E3 or W in
+the cycle in which ``eel_sched`` selects the micro-op. It then commits zero
+to four cycles after the selection, while the micro-op is between S and E3,
+and the micro-op reaches W five cycles after its selection. With a kept
+request it was issued in the own turn before the held turn and commits in
+the cycle after that turn. A cancelled micro-op writes no register and no
+trace record.
 ``wdec_o`` marks it with ``exc`` and the cause ``CauseIrqCancel`` (0x7F). No
 architectural exception uses this code, and it is never written to CAUSE.
 Because its bit 7 is clear, the cancel does not count as an interrupt entry.
@@ -1083,11 +1123,13 @@ after p is taken only if its owner leaves it unused.
 
 The worst case is therefore 12 cycles, which meets the 12-cycle target with no
 margin. Without the hold of cycle 1, a first pass in that cycle would give
-p = 5 and move the handler to cycle 13. The hold costs the reserved thread an
-own turn only when its own interrupt is due, and the micro-op takes no turn of
-another thread, so a ready thread in interleaved mode loses no turn to the
-entry. ``IrqLatency`` in ``eel_sched`` checks the 12-cycle bound from the
-arrival of the request in cycle 2.
+p = 5 and move the handler to cycle 13. The request for which a first pass
+was held in cycle 1 is kept (Scheduling), so a line that is high in cycle 0
+only still has its micro-op sent at p = 5 and its handler packet issued at 9.
+The hold costs the reserved thread an own turn only when its own interrupt is
+due, and the micro-op takes no turn of another thread, so a ready thread in
+interleaved mode loses no turn to the entry. ``IrqLatency`` in ``eel_sched``
+checks the 12-cycle bound from the arrival of the request in cycle 2.
 
 A request can go away while its micro-op is in flight, and an older packet
 that parks then removes the micro-op without an entry. The line is owed no

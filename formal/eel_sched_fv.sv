@@ -58,6 +58,7 @@ module eel_sched_fv
   tid_t                           perf_issue_tid;
   logic                           perf_empty;
   vec_issue_t                     vec_issue;
+  irq_req_t      [MaxThreads-1:0] irq_taken;
 
   eel_sched #(
     .NUM_THREADS(NumThreads)
@@ -86,6 +87,7 @@ module eel_sched_fv
     .irq_next_i      (irq_next_i),
     .irq_ie_i        (irq_ie_i),
     .vec_issue_o     (vec_issue),
+    .irq_req_o       (irq_taken),
     .irq_park_o      (),
     .dbg_i           (dbg_i)
   );
@@ -345,7 +347,9 @@ module eel_sched_fv
       assert (!grant.write || grant.tid == shadow[StE3].tid);
       assert (!grant.dbg || (dbg_i.valid && grant.tid == dbg_i.tid &&
                              state[dbg_i.tid] == TS_HALTED));
-      assert (!grant.irq || (irq_req_i[grant.tid].valid && irq_ie_i[grant.tid] &&
+      // a request kept for the reserved entry is sent whatever IE
+      assert (!grant.irq || (((irq_req_i[grant.tid].valid && irq_ie_i[grant.tid]) ||
+                              u_dut.irq_owed[grant.tid]) && irq_taken[grant.tid].valid &&
                              int'(grant.tid) < NumThreads));
       assert (!(grant.irq && sched_cfg_i.resv_en && grant.tid == sched_cfg_i.resv_tid &&
                 cfg_last_q == sched_cfg_i && r_record_q.valid && r_record_q.tid == grant.tid &&
@@ -455,10 +459,13 @@ module eel_sched_fv
 
   // reserved thread, judged one cycle later when its packet is in R
   // An interrupt entry micro-op is not counted as an issue, and cycles with an
-  // interrupt pending or in flight are left to the latency check. An own turn
-  // with a memop head and IE set is left out only when the thread's own
+  // interrupt pending, kept or in flight are left to the latency check. An own
+  // turn with a memop head and IE set is left out only when the thread's own
   // request arrives in the next cycle, because the entry hold keeps that turn
-  // for the entry micro-op.
+  // for the entry micro-op. A turn left out in this way that issues nothing
+  // must then be followed by the thread's entry micro-op by its next own
+  // turn. Only a park or exception decision of the thread, a halt, a step or
+  // a change of the reservation may come first.
   tid_t resv;
   logic head_present;
   logic head_memop;
@@ -474,6 +481,10 @@ module eel_sched_fv
   logic entered_pkt;
   logic [2:0] missed_q;
   logic [2:0] missed;
+  logic       held;
+  logic       held_end;
+  logic       held_wait_q;
+  logic [1:0] held_age_q;
 
   always_comb begin
     resv     = sched_cfg_i.resv_tid;
@@ -485,7 +496,8 @@ module eel_sched_fv
             !redirect_hit[resv] && !wdec_hit[resv] &&
             !halt_pending_q[resv] && !run_ctl_i.halt[resv] &&
             !stepping_q[resv] && !wait_in_flight[resv] &&
-            !(irq_req_i[resv].valid && irq_ie_i[resv]) && !irq_in_flight[resv];
+            !(irq_req_i[resv].valid && irq_ie_i[resv]) && !u_dut.irq_owed[resv] &&
+            !irq_in_flight[resv];
     entry_due = turn == resv && head_memop && irq_ie_i[resv];
   end
 
@@ -512,6 +524,48 @@ module eel_sched_fv
     entered     = entry.valid && entry.tid == resv_q;
     entered_pkt = entered && !entry.irq;
     missed      = (eligible_q && !entered_pkt) ? missed_q + 1'b1 : '0;
+    held        = ready_q && entry_due_q && irq_req_i[resv_q].valid && !entered_pkt;
+    held_end    = (grant.irq && grant.tid == resv_q) || wdec_hit[resv_q] ||
+                  halt_pending_q[resv_q] || run_ctl_i.halt[resv_q] || stepping_q[resv_q] ||
+                  sched_cfg_i.resv_en != resv_en_q || sched_cfg_i.resv_tid != resv_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      held_wait_q <= 1'b0;
+      held_age_q  <= '0;
+    end else if (held_wait_q && !held_end) begin
+      held_age_q <= held_age_q + 1'b1;
+    end else begin
+      held_wait_q <= held && !held_end;
+      held_age_q  <= '0;
+    end
+  end
+
+  // a kept request rises only in the cycle after the thread's own request
+  // arrived, two cycles after its own turn, and lasts at most three cycles
+  logic [MaxThreads-1:0] owed_last_q;
+  logic [MaxThreads-1:0] req_last_q;
+  tid_t                  turn_last_q;
+  tid_t                  turn_last2_q;
+  logic [2:0]            owed_age_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      owed_last_q  <= '0;
+      req_last_q   <= '0;
+      turn_last_q  <= '0;
+      turn_last2_q <= '0;
+      owed_age_q   <= '0;
+    end else begin
+      owed_last_q  <= u_dut.irq_owed;
+      turn_last_q  <= turn;
+      turn_last2_q <= turn_last_q;
+      for (int t = 0; t < MaxThreads; t++) begin
+        req_last_q[t] <= irq_req_i[t].valid;
+      end
+      owed_age_q <= u_dut.irq_owed == '0 ? '0 : owed_age_q + 3'(owed_age_q != 3'd7);
+    end
   end
 
   always_comb begin
@@ -525,6 +579,12 @@ module eel_sched_fv
                   shadow[s].tid == resv) || shadow[s].cycle[TidW-1:0] == resv);
       end
       assert (missed < 3'd4);
+      assert (!(held_wait_q && !held_end && held_age_q == 2'd2));
+      assert (owed_age_q < 3'd4);
+      for (int t = 0; t < MaxThreads; t++) begin
+        assert (!(u_dut.irq_owed[t] && !owed_last_q[t]) ||
+                (req_last_q[t] && turn_last2_q == tid_t'(t) && int'(t) < NumThreads));
+      end
       assert (!(eligible_q && turn_q == resv_q) || entered_pkt);
       assert (!(resv_en_q && entered_pkt) || turn_q == resv_q);
       assert (!(resv_en_q && turn_q == resv_q && entry.valid) || entry.tid == resv_q);

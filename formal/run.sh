@@ -23,6 +23,7 @@ faults=(
   "sched_resv|rtl/eel_sched.sv|sched_cfg_i.resv_tid == resv_tid_q;|1'b1;"
   "sched_resv|rtl/eel_sched.sv|wdec_i.is_wait \&\& !irq_live\[wdec_i.tid\];|wdec_i.is_wait;"
   "sched_resv|rtl/eel_sched_irq.sv|resv_en \&\& irq_next_i\[resv\]|resv_en \&\& irq_next_i != '0"
+  "sched_resv|rtl/eel_sched_irq.sv|(held_q\[t\] \&\& irq_req_i\[t\].valid)|(1'b0)"
   "sched_scoreboard|rtl/eel_sched_issue.sv|if (in_e2_i\[t\]) begin|if (1'b0) begin"
   "regfile_commit|rtl/eel_regfile.sv|if (commit \&\& w_own \&\& w_pred_en\[k\]) begin|if (w_own \&\& w_pred_en[k]) begin"
   "flow_commit|rtl/eel_flow_commit.sv|\&\& !data_err \&\& !data_retry;|\&\& !data_err;"

@@ -88,6 +88,7 @@ module eel_core
 
   // interrupts and debug
   irq_req_t [MaxThreads-1:0]            irq_req;
+  irq_req_t [MaxThreads-1:0]            irq_entry_req;
   logic [MaxThreads-1:0]                irq_next;
   logic [MaxThreads-1:0]                irq_ie;
   logic [MaxThreads-1:0][31:0]          evb;
@@ -124,7 +125,7 @@ module eel_core
     .vec_pc_o(vec_pc),
     .grant_i(grant),
     .dbg_i(dbg_req),
-    .irq_req_i(irq_req),
+    .irq_req_i(irq_entry_req),
     .evb_i(evb),
     .run_i(run_loop),
     .r_pkt_o(r_pkt)
@@ -157,6 +158,7 @@ module eel_core
     .irq_next_i(irq_next),
     .irq_ie_i(irq_ie),
     .vec_issue_o(vec_issue),
+    .irq_req_o(irq_entry_req),
     .irq_park_o(irq_park),
     .dbg_i(dbg_req)
   );

@@ -41,6 +41,7 @@ module eel_sched
   input  logic     [MaxThreads-1:0] irq_next_i,
   input  logic     [MaxThreads-1:0] irq_ie_i,
   output vec_issue_t                vec_issue_o,
+  output irq_req_t [MaxThreads-1:0] irq_req_o,
   output irq_req_t [MaxThreads-1:0] irq_park_o,
   input  dbg_req_t                  dbg_i
 );
@@ -134,6 +135,9 @@ module eel_sched
   thread_vec_t                    replay;
 
   // interrupt entry and debug micro-ops
+  irq_req_t      [MaxThreads-1:0] irq_req;
+  thread_vec_t                    irq_owed;
+  thread_vec_t                    memop_free;
   thread_vec_t                    irq_hold;
   thread_vec_t                    irq_live;
   thread_vec_t                    vec_sel;
@@ -371,6 +375,13 @@ module eel_sched
     end
   end
 
+  // first passes that only a memop hold or a hazard keeps back
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      memop_free[t] = head_valid[t] && head_sum[t].has_memop && !hold[t];
+    end
+  end
+
   eel_sched_issue #(
     .NUM_THREADS(NUM_THREADS)
   ) u_issue (
@@ -409,7 +420,7 @@ module eel_sched
     .in_flight_i  (in_flight),
     .grant_i      (grant),
     .run_ctl_i    (run_ctl_i),
-    .irq_req_i    (irq_req_i),
+    .irq_req_i    (irq_req),
     .irq_ie_i     (irq_ie_i),
     .marker_slot_i(marker_slot),
     .marker_tid_i (marker_tid),
@@ -449,6 +460,7 @@ module eel_sched
     .wait_hold_i  (entry_wait),
     .wdec_kill_i  (wdec_kill),
     .head_cr_rd_i (head_cr_rd),
+    .memop_free_i (memop_free),
     .write_slot_i (write_slot),
     .issue_i      (issue),
     .sel_tid_i    (sel_tid),
@@ -460,6 +472,8 @@ module eel_sched
     .vec_early_o  (vec_early),
     .vec_owed_o   (vec_owed),
     .entry_hold_o (entry_hold),
+    .irq_req_o    (irq_req),
+    .irq_owed_o   (irq_owed),
     .irq_park_o   (irq_park_o),
     .marker_slot_o(marker_slot),
     .marker_tid_o (marker_tid),
@@ -485,6 +499,9 @@ module eel_sched
   // eel_flow claims the buffer only for a handler that runs ahead of its micro-op
   assign vec_issue_o.valid = issue && vec_early[sel_tid];
   assign vec_issue_o.tid   = sel_tid;
+
+  // eel_fetch builds the entry micro-op with the line of the request taken here
+  assign irq_req_o = irq_req;
 
   // grant to eel_fetch
   always_comb begin
@@ -586,7 +603,8 @@ module eel_sched
   // its W, so the count goes on from its decision until the handler issues.
   // A request that went away while its micro-op was in flight is not owed an
   // entry once that micro-op is removed without one. The count then restarts
-  // from the arrival of the request now seen, which may be another line.
+  // from the arrival of the request now seen, which may be another line. A
+  // request kept by eel_sched_irq counts as seen until its micro-op is sent.
   localparam int unsigned IrqBudget = 10;
 
   logic       irq_timing_q;
@@ -603,7 +621,7 @@ module eel_sched
   sched_cfg_t irq_cfg_q;
 
   assign resv = sched_cfg_i.resv_tid;
-  assign irq_seen = sched_cfg_i.resv_en && irq_req_i[resv].valid && irq_ie_i[resv] &&
+  assign irq_seen = sched_cfg_i.resv_en && irq_req[resv].valid && irq_ie_i[resv] &&
                     state[resv] != TS_HALTED && !step[resv] && !halt[resv] &&
                     !run_ctl_i.halt[resv];
   assign irq_done = issue && sel_tid == resv && vec_sel[resv];
@@ -667,11 +685,21 @@ module eel_sched
   // reservation bound
   // The bound restarts for three cycles after a configuration change, because
   // a packet issued under the old configuration in a foreign turn can still
-  // hold the first own turn by its result distance. Interrupt cycles are left
-  // to IrqLatency.
+  // hold the first own turn by its result distance. Interrupt cycles, those of
+  // a kept request included, are left to IrqLatency. So is the own turn that
+  // the entry hold takes from a memop first pass, and ResvHeldEntry checks
+  // that the thread's entry micro-op then follows by the next own turn. Only
+  // a park or exception decision of the thread, which removes the held
+  // packet, a halt, a step or a change of the reservation may end the wait
+  // for it.
   sched_cfg_t cfg_prev_q;
   logic [1:0] cfg_age_q;
   logic [1:0] cfg_age;
+  logic       resv_ready;
+  logic       resv_held;
+  logic       held_end;
+  logic       held_wait_q;
+  logic [2:0] held_age_q;
   logic       resv_eligible;
   logic       resv_eligible_q;
   logic       resv_turn_q;
@@ -688,13 +716,18 @@ module eel_sched
       cfg_age = cfg_age_q;
     end
 
-    resv_eligible = sched_cfg_i.resv_en && exists[resv] && cfg_age == 2'd3 &&
-                    state[resv] == TS_RUNNING && head_valid[resv] &&
-                    !redirect_kill[resv] && !wdec_kill[resv] &&
-                    !halt[resv] && !run_ctl_i.halt[resv] && !step[resv] &&
-                    !wait_hold[resv] && !(irq_req_i[resv].valid && irq_ie_i[resv]) &&
-                    !(irq_next_i[resv] && irq_ie_i[resv] && head_sum[resv].has_memop) &&
-                    !irq_live[resv];
+    resv_ready = sched_cfg_i.resv_en && exists[resv] && cfg_age == 2'd3 &&
+                 state[resv] == TS_RUNNING && head_valid[resv] &&
+                 !redirect_kill[resv] && !wdec_kill[resv] &&
+                 !halt[resv] && !run_ctl_i.halt[resv] && !step[resv] &&
+                 !wait_hold[resv] && !(irq_req[resv].valid && irq_ie_i[resv]) &&
+                 !irq_owed[resv] && !irq_live[resv];
+    resv_held = resv_ready && turn == resv && entry_hold[resv] && head_sum[resv].has_memop &&
+                !write_due[resv];
+    resv_eligible = resv_ready && !resv_held;
+    held_end = (grant_o.irq && grant_o.tid == resv) || wdec_kill[resv] || halt[resv] ||
+               run_ctl_i.halt[resv] || step[resv] || sched_cfg_i.resv_en != cfg_prev_q.resv_en ||
+               sched_cfg_i.resv_tid != cfg_prev_q.resv_tid;
 
     // an issue is judged in R, where write micro-ops count and entry micro-ops do not
     resv_entered = valid_q[StR] && tid_q[StR] == resv_tid_q && !irq_st_q[StR];
@@ -708,16 +741,26 @@ module eel_sched
       resv_eligible_q <= 1'b0;
       resv_turn_q     <= 1'b0;
       resv_missed_q   <= '0;
+      held_wait_q     <= 1'b0;
+      held_age_q      <= '0;
     end else begin
       cfg_prev_q      <= sched_cfg_i;
       cfg_age_q       <= cfg_age;
       resv_eligible_q <= resv_eligible;
       resv_turn_q     <= turn == resv;
       resv_missed_q   <= resv_missed;
+      // a second hold while the first waits does not restart the count
+      if (held_wait_q && !held_end) begin
+        held_age_q <= held_age_q + 3'(held_age_q != 3'd7);
+      end else begin
+        held_wait_q <= resv_held;
+        held_age_q  <= 3'd1;
+      end
     end
   end
 
   `EEL_ASSERT(ResvBound, resv_missed < 3'd4)
+  `EEL_ASSERT(ResvHeldEntry, !(held_wait_q && !held_end && held_age_q >= 3'd4))
   `EEL_ASSERT(ResvEligibleIssues, !(resv_eligible_q && resv_turn_q) || resv_entered)
   `EEL_ASSERT(ResvNotForeignTurn, !(resv_en_q && resv_entered) || resv_turn_q)
   `EEL_ASSERT(ResvTurnKept, !(resv_en_q && resv_turn_q && valid_q[StR]) ||

@@ -38,6 +38,7 @@ module eel_sched_irq
   input logic [MaxThreads-1:0] wait_hold_i,
   input logic [MaxThreads-1:0] wdec_kill_i,
   input logic [MaxThreads-1:0] head_cr_rd_i,
+  input logic [MaxThreads-1:0] memop_free_i,
   input logic                  write_slot_i,
   input logic                  issue_i,
   input tid_t                  sel_tid_i,
@@ -53,6 +54,8 @@ module eel_sched_irq
   output logic     [MaxThreads-1:0] vec_early_o,
   output logic     [MaxThreads-1:0] vec_owed_o,
   output logic     [MaxThreads-1:0] entry_hold_o,
+  output irq_req_t [MaxThreads-1:0] irq_req_o,
+  output logic     [MaxThreads-1:0] irq_owed_o,
   output irq_req_t [MaxThreads-1:0] irq_park_o,
   output logic                      marker_slot_o,
   output tid_t                      marker_tid_o,
@@ -65,6 +68,7 @@ module eel_sched_irq
   typedef logic [MaxThreads-1:0] thread_vec_t;
 
   thread_vec_t exists;
+  irq_req_t [MaxThreads-1:0] irq_req;
   thread_vec_t irq_pend;
   thread_vec_t irq_pend_q;
   thread_vec_t irq_live;
@@ -85,10 +89,28 @@ module eel_sched_irq
   logic        dbg_sent_q;
   logic        op_slot;
   logic        resv_in_r;
+  thread_vec_t held;
+  thread_vec_t held_q;
+  thread_vec_t owed_q;
+  thread_vec_t owed_d;
+  logic [IrqLineW-1:0] owed_line_q;
+  logic [IrqLineW-1:0] owed_line_d;
 
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
       exists[t] = t < NUM_THREADS;
+    end
+  end
+
+  // requests with the kept request of the reserved thread
+  // The own turn that the entry hold takes from a memop first pass belongs to
+  // the entry, so the request that arrives in the next cycle is kept until
+  // the entry micro-op is sent. The kept line stands in only while eel_ctl
+  // shows no request.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      irq_req[t].valid = irq_req_i[t].valid || owed_q[t];
+      irq_req[t].line  = owed_q[t] && !irq_req_i[t].valid ? owed_line_q : irq_req_i[t].line;
     end
   end
 
@@ -104,7 +126,7 @@ module eel_sched_irq
   // cycle after.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
-      irq_pend[t] = exists[t] && irq_req_i[t].valid && irq_ie_i[t] &&
+      irq_pend[t] = exists[t] && ((irq_req_i[t].valid && irq_ie_i[t]) || owed_q[t]) &&
                     state_i[t] == TS_RUNNING && !step_i[t] && !halt_i[t] && !run_halt_i[t];
       irq_live[t] = 1'b0;
       irq_early[t] = 1'b0;
@@ -207,7 +229,47 @@ module eel_sched_irq
                       !irq_live[resv];
     entry_hold_o = next_hold;
     entry_hold_o[resv] = sched_cfg_i.resv_en && irq_next_i[resv] && irq_ie_i[resv] &&
-                         !irq_req_i[resv].valid && !irq_live[resv];
+                         !irq_req[resv].valid && !irq_live[resv];
+  end
+
+  // kept request
+  // It is taken when the hold meets, in the own turn, a first pass that only
+  // a memop hold or a hazard keeps back. Its micro-op is sent even after an
+  // older packet has cleared IE, and is then cancelled in W, so that the held
+  // turn is always followed by the micro-op. A park or exception decision of
+  // the thread, a halt, a step or a change of the reservation ends it without
+  // one.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      logic reserved;
+
+      reserved  = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t);
+      held[t]   = reserved && turn_i == tid_t'(t) && entry_hold_o[t] && memop_free_i[t];
+      owed_d[t] = owed_q[t] || (held_q[t] && irq_req_i[t].valid);
+      if (!reserved || !exists[t] || halt_i[t] || run_halt_i[t] || step_i[t] || wdec_kill_i[t] ||
+          (op_slot && !dbg_slot && marker_tid == tid_t'(t))) begin
+        owed_d[t] = 1'b0;
+      end
+    end
+
+    owed_line_d = owed_line_q;
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (held_q[t] && !owed_q[t]) begin
+        owed_line_d = irq_req_i[t].line;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q      <= '0;
+      owed_q      <= '0;
+      owed_line_q <= '0;
+    end else begin
+      held_q      <= held;
+      owed_q      <= owed_d;
+      owed_line_q <= owed_line_d;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,8 +304,8 @@ module eel_sched_irq
       logic reserved;
 
       reserved = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t);
-      irq_park_o[t].valid = irq_pend[t];
-      irq_park_o[t].line = irq_req_i[t].line;
+      irq_park_o[t].valid = irq_pend[t] && irq_ie_i[t];
+      irq_park_o[t].line = irq_req[t].line;
       vec_owed_d[t] = vec_owed_q[t];
       if (grant_i[t] || state_i[t] != TS_RUNNING || halt_i[t]) begin
         vec_owed_d[t] = 1'b0;
@@ -268,6 +330,8 @@ module eel_sched_irq
     end
   end
 
+  assign irq_req_o     = irq_req;
+  assign irq_owed_o    = owed_q;
   assign irq_live_o    = irq_live;
   assign vec_sel_o     = vec_sel;
   assign vec_early_o   = vec_early;
@@ -290,6 +354,8 @@ module eel_sched_irq
   `EEL_ASSERT(DebugHalted, !(op_slot && dbg_slot && state_i[dbg_i.tid] != TS_HALTED))
   `EEL_ASSERT(VecSelReserved, (vec_sel & ~irq_live & ~vec_owed_q) == '0)
   `EEL_COVER(IrqParkEntry, vec_owed_q != '0)
+  `EEL_COVER(IrqKeptEntry, op_slot && !dbg_slot && owed_q[marker_tid] &&
+                           !irq_req_i[marker_tid].valid)
 `endif
 
 endmodule

@@ -44,6 +44,7 @@ module tb_sched
   logic          [MaxThreads-1:0] irq_ie;
   vec_issue_t                     vec_issue;
   irq_req_t      [MaxThreads-1:0] irq_park;
+  irq_req_t      [MaxThreads-1:0] irq_taken;
   dbg_req_t                       dbg;
 
   eel_sched #(
@@ -73,6 +74,7 @@ module tb_sched
     .irq_next_i      (irq_next),
     .irq_ie_i        (irq_ie),
     .vec_issue_o     (vec_issue),
+    .irq_req_o       (irq_taken),
     .irq_park_o      (irq_park),
     .dbg_i           (dbg)
   );
@@ -755,7 +757,8 @@ module tb_sched
   // in each of its turns in which it runs, shows a head and owes no write
   // pass.
   //   0: line 3 of thread 0 rises every 60 to 80 cycles, no reservation
-  //   1: the same with thread 0 reserved and a memop in its loop
+  //   1: the same with thread 0 reserved and a memop in its loop, every
+  //      fourth line a one-cycle pulse that holds a first pass
   //   2: the same with thread 0 reserved and a memop in the loop of thread 1
   //   3: every packet of thread 1 parks on an L2 miss, memops in thread 0
   //   4: thread 1 is retried on the lock of thread 0, whose next first pass
@@ -769,6 +772,7 @@ module tb_sched
   int turn_parks   [TurnCases];
   int unlock_held;
   int early_held;
+  int pulse_entries;
 
   task automatic turn_reset();
     rst_n      = 1'b0;
@@ -812,6 +816,8 @@ module tb_sched
     bit   line_qq;
     int   ie_at;
     int   rise_after;
+    bit   pulse;
+    int   entry_due_at;
 
     turn_reset();
     watched = kind == 3 || kind == 4 ? 0 : 1;
@@ -849,6 +855,8 @@ module tb_sched
     line_qq        = 0;
     ie_at          = 0;
     rise_after     = -1;
+    pulse          = 0;
+    entry_due_at   = -1;
 
     for (int n = 0; n < TurnCycles; n++) begin
       int slot;
@@ -873,8 +881,9 @@ module tb_sched
         rise_at = n;
       end
       if (n == rise_at) line = 1;
+      if (pulse && n == rise_at + 1) line = 0;
       irq_next[0]     = line_q;
-      irq_req[0]      = '{valid: line_qq, line: 5'd3};
+      irq_req[0]      = '{valid: line_qq, line: line_qq ? 5'd3 : 5'd0};
       irq_ie[0]       = kind <= 2 && n >= ie_at;
       wake = '0;
       if (n == wake_at || n == unlock_wake_at) begin
@@ -903,9 +912,11 @@ module tb_sched
           ie_at     = n + 10;
           rise_at   = n + 60 + $urandom_range(20);
           turn_entries[kind]++;
+          pulse = 0;
           if (kind == 1 && turn_entries[kind] % 2 == 0) begin
             rise_after = rise_at;
             rise_at    = -1;
+            pulse      = turn_entries[kind] % 4 == 0;
           end
         end else if ((kind == 3 || kind == 4) && kind_w == 1 && w_tid == tid_t'(1) && !replaying &&
                      (kind == 3 || unlock_retry)) begin
@@ -956,6 +967,19 @@ module tb_sched
           head_sum[0].has_memop) begin
         if (grant.head[0]) fail("reserved memop first pass issued before its request");
         early_held++;
+        if (irq_ie[0] && !grant.write && entry_due_at < 0) entry_due_at = n + 4;
+      end
+
+      // a held turn is owed to the entry, even when the line was a pulse
+      if (grant.irq && grant.tid == '0) begin
+        if (!irq_taken[0].valid || irq_taken[0].line != 5'd3) begin
+          fail("reserved entry micro-op sent without the line of its request");
+        end
+        if (entry_due_at >= 0 && !irq_req[0].valid) pulse_entries++;
+        entry_due_at = -1;
+      end else if (n == entry_due_at) begin
+        fail($sformatf("held turn of cycle %0d not followed by the entry micro-op", n - 4));
+        entry_due_at = -1;
       end
 
       // own turns of the watched thread
@@ -1072,8 +1096,10 @@ module tb_sched
     for (int k = 0; k < TurnCases; k++) turn_case(k);
     $display("directed cases: first passes held for an unlock %0d, before a request %0d",
              unlock_held, early_held);
+    $display("directed cases: entries after a one-cycle pulse %0d", pulse_entries);
     if (unlock_held == 0) fail("directed case 4 never held a first pass for an unlock");
     if (early_held == 0) fail("directed case 1 never held a first pass before a request");
+    if (pulse_entries == 0) fail("directed case 1 never took an entry after a pulse");
 
     rst_n      = 1'b0;
     head_valid = '0;

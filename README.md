@@ -93,7 +93,7 @@ sources where that document gives earlier ones.
 | Cells of `eel_flow`: 15000 | 21527, over | `make synth` |
 | Cells of `eel_ctl`: 8000 | 7104 | `make synth` |
 | Cells of the full core with the trace off: about 240000 | 281673, over | `make synth` |
-| Proofs at two threads and reduced register counts of the reservation bound, the scoreboard and commit atomicity (*Requirements*, Verification and sign-off) | 5 of 5 proofs pass on the current sources (two threads, eight registers in the register file), the fifth proving that the interrupt request flag of `eel_ctl`, on which the reservation bound's one left-out turn depends, is the valid bit of the next cycle's request. Each of the eight planted faults makes its proof fail | `make formal`, `formal/run.sh --faults` (`doc/formal.rst`) |
+| Proofs at two threads and reduced register counts of the reservation bound, the scoreboard and commit atomicity (*Requirements*, Verification and sign-off) | 5 of 5 proofs pass on the current sources (two threads, eight registers in the register file), the fifth proving that the interrupt request flag of `eel_ctl`, on which the reservation bound's one left-out turn depends, is the valid bit of the next cycle's request. Each of the nine planted faults makes its proof fail | `make formal`, `formal/run.sh --faults` (`doc/formal.rst`) |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (795 points), branches 99.9% (877 of 878; the saturation of a request age that only feeds the `IrqLatency` assertion), all 38 test-plan and 12 RTL cover points hit, on the current sources | `make coverage` (`doc/coverage.rst`) |
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed and row 9 proved equivalent with eqy, none waived, on the current sources | `make mutants` (`doc/mutants.rst`) |
 | Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 34 of 34 runs give their expected result on the current sources, the registered W decision, the reserved thread's interrupt entry, the entry holds of both modes and the memop hold of interleaved mode included | `make model` (`doc/models.rst`) |
