@@ -482,7 +482,8 @@ def expected_words(config):
 CONFIG_KEYS = {"check", "seed", "mask_store", "mask_reg", "expect_word", "modes", "irq", "ctl",
                "debug", "debug_write", "expect_abandon", "issue_gap", "progress", "resv",
                "max_cycles", "vector", "step", "expect_wakes", "error_beats_retry",
-               "resume", "resv_interval", "perf_clear", "halt_mask", "turn_interval"}
+               "resume", "resv_interval", "perf_clear", "halt_mask", "turn_interval",
+               "owed_entries"}
 
 
 def case_modes(config):
@@ -924,12 +925,12 @@ def memop_packets(image):
 
 # Issue cycles of a thread from its records. A packet issues six cycles before its record, and
 # a memop packet's record waits for its write pass, which issues four cycles after the first
-# pass, so such a record stands for two issues. An exception record gives None, which splits
-# the intervals.
-def issue_cycles(own, memops):
+# pass, so such a record stands for two issues. An exception record, or a record outside the
+# addresses of the checked code, gives None, which splits the intervals.
+def issue_cycles(own, memops, first, last):
     issues = []
     for cycle, pc, exc in own:
-        if exc:
+        if exc or not first <= pc <= last:
             issues.append(None)
             continue
         if pc in memops:
@@ -939,20 +940,25 @@ def issue_cycles(own, memops):
 
 
 # In interleaved mode a ready thread issues in each of its own turns, whatever the other threads
-# do. The check covers thread T from its first record at FIRST to its last record at LAST, in
-# runs of mode 0 without resets or control traffic in which T gets no injected retry or wake.
-# An interval is left out when it touches an exception record of T or when an answer other
-# than OK to T falls into it, because T's own accesses may cost it turns.
+# do, and so does the reserved thread in both modes. The check covers thread T from its first
+# record at FIRST to its last record at LAST, in runs of mode 0, or of both modes for the
+# reserved thread, without resets or control traffic in which T gets no injected retry or wake.
+# An interval is left out when it touches an exception record of T or a record outside FIRST
+# to LAST, such as a handler, or when an answer other than OK to T falls into it, because T's
+# own accesses may cost it turns.
 def turn_problems(config, config_run, timed_log, image):
     items = [item for item in config.get("turn_interval", "").split(",") if item.strip()]
-    if not items or config_run.mode != 0 or config_run.reset_at or config_run.extra:
+    if not items or config_run.reset_at or config_run.extra:
         return []
+    reserved = parse_number(config["resv"]) if "resv" in config else None
     injected = config_run.dretry or config_run.iretry or config_run.swake
     records, events = read_timed(timed_log)
     memops = memop_packets(image)
     problems = []
     for item in items:
         tid, first, last, bound = (parse_number(field) for field in item.split(":"))
+        if config_run.mode != 0 and tid != reserved:
+            continue
         if injected and config_run.inject_threads >> tid & 1:
             continue
         own = [(cycle, pc, exc) for cycle, thread, pc, exc in records if thread == tid]
@@ -962,7 +968,7 @@ def turn_problems(config, config_run, timed_log, image):
             problems.append(f"turn_interval: no records of T{tid} from {first:08x} to "
                             f"{last:08x}")
             continue
-        issues = issue_cycles(own[starts[0]:ends[-1] + 1], memops)
+        issues = issue_cycles(own[starts[0]:ends[-1] + 1], memops, first, last)
         # an answer arrives in W, five cycles after the issue of its packet
         answers = sorted(cycle - ISSUE_TO_RECORD + 1 for cycle, thread in events if thread == tid)
         kept = []
@@ -988,6 +994,57 @@ def turn_problems(config, config_run, timed_log, image):
                             f"{len(kept)} intervals ({excluded} excluded), {lost} turns lost, "
                             f"at issue cycle+interval {shown}{more}")
     return problems
+
+
+LINE_EDGE_RE = re.compile(r"(\d+) irq L(\d+)(?: T\d+)? (rise|fall)$")
+ENTRY_AT_RE = re.compile(r"(\d+) T(\d+) [0-9a-f]{8} X ([0-9a-f]{4}) ")
+# the request follows the line two cycles later, after the sample into IRQ_RAW and the routing
+REQUEST_DELAY = 2
+
+
+# Entries of thread T whose micro-op issued after the request had followed its line down, which
+# only a turn held for the coming entry allows. A line that is high again does not count.
+def owed_entries(timed_log, line_log, tid):
+    rows = []
+    for path in (line_log, timed_log):
+        for row in path.read_text().splitlines():
+            match = LINE_EDGE_RE.match(row) or ENTRY_AT_RE.match(row)
+            if match:
+                rows.append((int(match.group(1)), match))
+    falls = {}
+    owed = 0
+    for cycle, match in sorted(rows, key=lambda item: item[0]):
+        if match.re is LINE_EDGE_RE:
+            line = int(match.group(2))
+            if match.group(3) == "rise":
+                falls.pop(line, None)
+            else:
+                falls[line] = cycle
+            continue
+        cause = int(match.group(3), 16)
+        if int(match.group(2)) != tid or not is_entry(cause):
+            continue
+        fall = falls.get(cause - CAUSE_IRQ_BIT)
+        if fall is not None and cycle - ISSUE_TO_RECORD >= fall + REQUEST_DELAY:
+            owed += 1
+    return owed
+
+
+def owed_problems(config, config_run, timed_log, line_log):
+    if not config.get("owed_entries") or config_run.reset_at or config_run.extra:
+        return []
+    tid, low0, low1 = (parse_number(field) for field in config["owed_entries"].split(":"))
+    injected = config_run.dretry or config_run.iretry or config_run.swake
+    if injected and config_run.inject_threads >> tid & 1:
+        return []
+    if not timed_log.exists() or not line_log.exists():
+        return ["owed_entries: no timed log or line record to count the entries from"]
+    want = low1 if config_run.mode else low0
+    owed = owed_entries(timed_log, line_log, tid)
+    if owed < want:
+        return [f"owed_entries: T{tid} made {owed} entries after the request had gone, at "
+                f"least {want} expected"]
+    return []
 
 
 # cycle checks that follow from the scheduling rules alone, so they are made only in runs
@@ -1419,6 +1476,7 @@ def run_case(job, runs, tb_bin, iss_bin):
             problems += error_retry_problems(timed_log)
         problems += timing_problems(config, config_run, timed_log)
         problems += turn_problems(config, config_run, timed_log, image)
+        problems += owed_problems(config, config_run, timed_log, line_log)
         problems += park_problems(timed_log, text, "perf_clear" in config)
         control = config.get("ctl", "")
         for item in config_run.extra:
