@@ -1,7 +1,10 @@
 const
   NUM_THREADS : 2;
   ITERATIONS : 2;
-  NO_THREAD : 2;
+  NO_THREAD : NUM_THREADS;
+
+  -- banks a memop may choose: bank 0 holds W and V, bank 1 holds U
+  MEMOP_BANKS : 2;
 
   -- reserved thread, or NO_THREAD for no reservation
   RESERVED : NO_THREAD;
@@ -17,10 +20,13 @@ const
 
   STREAK_BOUND : 1;
 
-  -- interleaved mode, in which the memop hold counts only a woken thread
-  -- whose last access met another thread's lock
+  -- interleaved mode, in which a first pass is not held but its lock-read is
+  -- closed on the banks that woken threads met locked
   INTERLEAVED : false;
   LOCK_MET_AT_DECISION : false;
+  BANKS_TAKEN_AT_ISSUE : true;
+  CLOSED_CLEARS_BANKS : true;
+  CLOSED_REPLAY_EXEMPT : false;
 
   -- interrupt requests of the reserved thread per run
   ENTRY_IRQS : 1;
@@ -32,6 +38,7 @@ type
   tid_t : 0..NUM_THREADS-1;
   owner_t : 0..NUM_THREADS;
   port_t : 0..1;
+  bank_t : 0..1;
   row_t : 0..1;
   pc_t : 0..2;
   iter_t : 0..ITERATIONS;
@@ -43,6 +50,7 @@ type
 
   state_t : enum {
     TS_READY,
+    TS_ISSUED,
     TS_WAIT,
     TS_PARKING,
     TS_PARKED,
@@ -56,6 +64,7 @@ type
     we : boolean;
     lock : boolean;
     unlock : boolean;
+    bank : bank_t;
     row : row_t;
     wdata : word_t;
   end;
@@ -73,9 +82,13 @@ type
     replay : boolean;
     woken : boolean;
     wake_rec : boolean;
-    met_lock : boolean;
+    met : array [bank_t] of boolean;
+    closed : array [bank_t] of boolean;
+    lock_closed : boolean;
+    inject : boolean;
     sent : array [port_t] of boolean;
     row1 : row_t;
+    mbank : bank_t;
     done : array [port_t] of boolean;
     kept : array [port_t] of word_t;
     mdata : word_t;
@@ -85,9 +98,9 @@ var
   core : array [tid_t] of thread_t;
   rsp : array [tid_t] of array [port_t] of rsp_t;
 
-  mem : array [row_t] of word_t;
-  lock_owner : owner_t;
-  waiter : array [tid_t] of boolean;
+  mem : array [bank_t] of array [row_t] of word_t;
+  lock_owner : array [bank_t] of owner_t;
+  waiter : array [tid_t] of array [bank_t] of boolean;
   wake_out : array [tid_t] of boolean;
 
   -- reference values kept beside the design
@@ -96,7 +109,10 @@ var
   store_count : array [tid_t] of 0..2;
   memops : 0..NUM_THREADS*ITERATIONS;
   streak : array [tid_t] of streak_t;
-  blocked_in_hold : array [tid_t] of boolean;
+  blocked_in_hold : array [tid_t] of array [bank_t] of boolean;
+  attempted : array [tid_t] of boolean;
+  closed_blocked : array [tid_t] of boolean;
+  lock_new : array [bank_t] of boolean;
 
   -- interrupt entry of the reserved thread
   irq : irq_t;
@@ -113,6 +129,7 @@ begin
     r.we := false;
     r.lock := false;
     r.unlock := false;
+    r.bank := 0;
     r.row := 0;
     r.wdata := 0;
 
@@ -120,6 +137,7 @@ begin
     case 0:
       r.valid := p = 0;
       r.lock := p = 0;
+      r.bank := c.mbank;
     case 1:
       r.valid := true;
       if p = 1 then
@@ -172,24 +190,43 @@ end;
 procedure memory_cycle(t : tid_t; req : array [port_t] of req_t; random : array [port_t] of boolean);
 var
   retry : array [port_t] of boolean;
+  met : array [bank_t] of boolean;
   any_retry : boolean;
   lock_retry : boolean;
+  counted : boolean;
+  first_attempt : boolean;
 begin
   for p : port_t do
     retry[p] := false;
   end;
+  for b : bank_t do
+    met[b] := false;
+  end;
   lock_retry := false;
+  counted := false;
+  first_attempt := !attempted[t];
+  attempted[t] := true;
 
   -- locked bank
   for p : port_t do
-    if req[p].valid & lock_owner != NO_THREAD & lock_owner != t then
-      retry[p] := true;
-      lock_retry := true;
+    if req[p].valid then
+      alias b : req[p].bank do
+        if lock_owner[b] != NO_THREAD & lock_owner[b] != t then
+          retry[p] := true;
+          lock_retry := true;
+          met[b] := true;
+          if lock_owner[b] != RESERVED & lock_new[b] & !blocked_in_hold[t][b] then
+            counted := true;
+            blocked_in_hold[t][b] := true;
+          end;
+          waiter[t][b] := true;
+        end;
+      end;
     end;
   end;
 
   -- conflicts inside the cycle
-  if req[0].valid & req[1].valid & !retry[0] & !retry[1] then
+  if req[0].valid & req[1].valid & !retry[0] & !retry[1] & req[0].bank = req[1].bank then
     if req[0].we != req[1].we then
       if req[0].we then
         retry[0] := true;
@@ -217,18 +254,16 @@ begin
 
   -- starvation count, one step per lock hold
   if lock_retry then
-    if lock_owner != RESERVED & !blocked_in_hold[t] then
-      if streak[t] <= STREAK_BOUND then
-        streak[t] := streak[t] + 1;
-      end;
-      blocked_in_hold[t] := true;
+    assert !(counted & closed_blocked[t]) "closed thread blocked again";
+    if counted & streak[t] <= STREAK_BOUND then
+      streak[t] := streak[t] + 1;
     end;
-    waiter[t] := true;
   else
     streak[t] := 0;
+    closed_blocked[t] := false;
   end;
   if INTERLEAVED then
-    core[t].met_lock := lock_retry;
+    core[t].met := met;
   end;
 
   if any_retry & !lock_retry & (CONFLICT_WAKE | exists p : port_t do random[p] & req[p].valid end) then
@@ -248,8 +283,8 @@ begin
         if req[p].we then
           undefine rsp[t][p].rdata;
         else
-          rsp[t][p].rdata := mem[req[p].row];
-          served[t][p] := mem[req[p].row];
+          rsp[t][p].rdata := mem[req[p].bank][req[p].row];
+          served[t][p] := mem[req[p].bank][req[p].row];
           assert serve_count[t][p] < 2 "load served twice";
           serve_count[t][p] := serve_count[t][p] + 1;
         end;
@@ -260,28 +295,33 @@ begin
   -- reads see memory before the writes of the cycle
   for p : port_t do
     if req[p].valid & req[p].we & !any_retry then
-      if req[p].unlock then
-        assert lock_owner = t "write-unlock from a thread that holds no lock";
-        mem[req[p].row] := req[p].wdata;
-        lock_owner := NO_THREAD;
-        for u : tid_t do
-          blocked_in_hold[u] := false;
-          if waiter[u] then
-            waiter[u] := false;
-            send_wake(u);
+      alias b : req[p].bank do
+        if req[p].unlock then
+          assert lock_owner[b] = t "write-unlock from a thread that holds no lock";
+          mem[b][req[p].row] := req[p].wdata;
+          lock_owner[b] := NO_THREAD;
+          undefine lock_new[b];
+          for u : tid_t do
+            blocked_in_hold[u][b] := false;
+            if waiter[u][b] then
+              waiter[u][b] := false;
+              send_wake(u);
+            end;
           end;
+        else
+          assert store_count[t] = 0 "store performed twice";
+          store_count[t] := store_count[t] + 1;
+          mem[b][req[p].row] := req[p].wdata;
         end;
-      else
-        assert store_count[t] = 0 "store performed twice";
-        store_count[t] := store_count[t] + 1;
-        mem[req[p].row] := req[p].wdata;
       end;
     end;
   end;
 
+  -- only the lock of a new first pass counts, which a closed attempt leaves new
   if req[0].valid & req[0].lock & rsp[t][0].code = RSP_OK then
-    assert lock_owner = NO_THREAD "second lock owner";
-    lock_owner := t;
+    assert lock_owner[req[0].bank] = NO_THREAD "second lock owner";
+    lock_owner[req[0].bank] := t;
+    lock_new[req[0].bank] := first_attempt;
   end;
 end;
 
@@ -294,23 +334,92 @@ begin
             & (core[u].st = TS_PARKING | (HOLD_SEES_EARLY_WAKE & core[u].st = TS_WAIT)));
 end;
 
-function counts_for_hold(u : tid_t) : boolean;
-begin
-  -- the lock met in E2 is known from E3, before the answer
-  return woken_for_hold(u)
-         & (!INTERLEAVED
-            | (core[u].met_lock & (!LOCK_MET_AT_DECISION | core[u].st != TS_WAIT)));
-end;
-
+-- dynamic mode holds a new first pass in S while any other thread is woken
 function held(t : tid_t) : boolean;
 begin
-  if !HOLD_RULE | t = RESERVED then
+  if !HOLD_RULE | t = RESERVED | INTERLEAVED then
     return false;
   end;
   if HOLD_EXEMPTS_REPLAY & core[t].woken then
     return false;
   end;
-  return exists u : tid_t do u != t & counts_for_hold(u) end;
+  return exists u : tid_t do u != t & woken_for_hold(u) end;
+end;
+
+-- interleaved mode closes the lock-read instead
+function closes(t : tid_t) : boolean;
+begin
+  return INTERLEAVED & HOLD_RULE & t != RESERVED;
+end;
+
+-- the lock met in E2 is known from E3, before the answer
+function bank_taken(u : tid_t; b : bank_t) : boolean;
+begin
+  return woken_for_hold(u) & core[u].met[b]
+         & (!LOCK_MET_AT_DECISION | core[u].st != TS_WAIT);
+end;
+
+procedure take_banks(t : tid_t);
+begin
+  alias c : core[t] do
+    for b : bank_t do
+      c.closed[b] := !(CLOSED_REPLAY_EXEMPT & c.lock_closed)
+                     & exists u : tid_t do u != t & bank_taken(u, b) end;
+    end;
+  end;
+end;
+
+-- E1 and E2 of a first pass that may be closed
+procedure send_lock_read(t : tid_t);
+var
+  req : array [port_t] of req_t;
+  random : array [port_t] of boolean;
+begin
+  alias c : core[t] do
+    if !BANKS_TAKEN_AT_ISSUE then
+      take_banks(t);
+    end;
+    c.st := TS_WAIT;
+    if c.closed[c.mbank] then
+      -- not sent, answered RETRY by the core with the wake recorded in E2
+      c.sent[0] := true;
+      c.sent[1] := false;
+      rsp[t][0].valid := true;
+      rsp[t][0].code := RSP_RETRY;
+      undefine rsp[t][0].rdata;
+      c.wake_rec := true;
+      c.lock_closed := true;
+      if streak[t] > 0 then
+        closed_blocked[t] := true;
+      end;
+      if CLOSED_CLEARS_BANKS then
+        for b : bank_t do
+          c.met[b] := false;
+        end;
+      end;
+    else
+      for p : port_t do
+        req[p] := packet_req(t, p);
+        c.sent[p] := req[p].valid;
+      end;
+      random[0] := c.inject;
+      random[1] := false;
+      c.lock_closed := false;
+      memory_cycle(t, req, random);
+    end;
+    undefine c.closed;
+    undefine c.inject;
+  end;
+end;
+
+-- a packet issued later reaches E2 later
+procedure send_issued();
+begin
+  for u : tid_t do
+    if core[u].st = TS_ISSUED then
+      send_lock_read(u);
+    end;
+  end;
 end;
 
 -- the reserved thread's own hold before its request, and in dynamic mode the
@@ -345,6 +454,7 @@ begin
     serve_count[t][p] := 0;
   end;
   store_count[t] := 0;
+  attempted[t] := false;
 end;
 
 procedure next_packet(t : tid_t);
@@ -352,8 +462,12 @@ begin
   alias c : core[t] do
     clear_entry(t);
     c.replay := false;
-    c.met_lock := false;
+    for b : bank_t do
+      c.met[b] := false;
+    end;
+    c.lock_closed := false;
     undefine c.row1;
+    undefine c.mbank;
     if c.pc = 2 then
       c.pc := 0;
       c.iter := c.iter + 1;
@@ -376,48 +490,83 @@ begin
     clear_entry(t);
     c.replay := false;
     undefine c.row1;
+    undefine c.mbank;
     c.woken := false;
     c.wake_rec := false;
-    c.met_lock := false;
+    for b : bank_t do
+      c.met[b] := false;
+    end;
+    c.lock_closed := false;
     c.st := TS_READY;
   end;
 
   -- the re-fetched packet starts a new run of attempts
   if !STREAK_KEPT_ON_ABANDON then
     streak[t] := 0;
-    blocked_in_hold[t] := false;
+    closed_blocked[t] := false;
+    for b : bank_t do
+      blocked_in_hold[t][b] := false;
+    end;
   end;
 end;
 
-ruleset t : tid_t; row : row_t; random0 : boolean; random1 : boolean do
+-- choice picks the row of port 1 of packet 1 or the bank of a memop at the first attempt
+ruleset t : tid_t; choice : 0..1; random0 : boolean; random1 : boolean do
   rule "issue packet"
     core[t].st = TS_READY
     & !issue_stopped(t)
     & (core[t].pc != 0 | (!held(t) & !entry_held(t)))
     & (RANDOM_RETRY | (!random0 & !random1))
-    & ((core[t].pc = 1 & !core[t].replay) | row = 0)
+    & (choice = 0
+       | (!core[t].replay & (core[t].pc = 1 | (core[t].pc = 0 & MEMOP_BANKS = 2))))
   ==>
   var
     req : array [port_t] of req_t;
     random : array [port_t] of boolean;
+    closing : boolean;
   begin
     alias c : core[t] do
-      if c.pc = 1 & !c.replay then
-        c.row1 := row;
+      if !c.replay then
+        if c.pc = 0 then
+          c.mbank := choice;
+        elsif c.pc = 1 then
+          c.row1 := choice;
+        end;
       end;
-      for p : port_t do
-        req[p] := packet_req(t, p);
-        c.sent[p] := req[p].valid;
+      closing := c.pc = 0 & closes(t);
+      if closing & BANKS_TAKEN_AT_ISSUE then
+        take_banks(t);
       end;
-      assert req[0].valid | req[1].valid "replay with nothing to send";
-      random[0] := random0;
-      random[1] := random1;
       c.woken := false;
       c.wake_rec := false;
       c.replay := true;
-      c.st := TS_WAIT;
-      memory_cycle(t, req, random);
+
+      send_issued();
+
+      if closing then
+        c.inject := random0;
+        c.st := TS_ISSUED;
+      else
+        for p : port_t do
+          req[p] := packet_req(t, p);
+          c.sent[p] := req[p].valid;
+        end;
+        assert req[0].valid | req[1].valid "replay with nothing to send";
+        random[0] := random0;
+        random[1] := random1;
+        c.st := TS_WAIT;
+        memory_cycle(t, req, random);
+      end;
     end;
+  end;
+end;
+
+ruleset t : tid_t do
+  rule "lock-read"
+    core[t].st = TS_ISSUED
+  ==>
+  begin
+    send_lock_read(t);
   end;
 end;
 
@@ -430,11 +579,12 @@ ruleset t : tid_t do
     random : array [port_t] of boolean;
   begin
     alias c : core[t] do
-      assert lock_owner = t "write pass without the lock";
+      assert lock_owner[c.mbank] = t "write pass without the lock";
       req[0].valid := true;
       req[0].we := true;
       req[0].lock := false;
       req[0].unlock := true;
+      req[0].bank := c.mbank;
       req[0].row := 0;
       req[0].wdata := c.mdata + 1;
       undefine req[1];
@@ -609,7 +759,12 @@ begin
     core[t].replay := false;
     core[t].woken := false;
     core[t].wake_rec := false;
-    core[t].met_lock := false;
+    core[t].lock_closed := false;
+    for b : bank_t do
+      core[t].met[b] := false;
+      waiter[t][b] := false;
+      blocked_in_hold[t][b] := false;
+    end;
     for p : port_t do
       core[t].done[p] := false;
       undefine rsp[t][p];
@@ -617,15 +772,18 @@ begin
       served[t][p] := 0;
       serve_count[t][p] := 0;
     end;
-    waiter[t] := false;
     wake_out[t] := false;
     store_count[t] := 0;
     streak[t] := 0;
-    blocked_in_hold[t] := false;
+    attempted[t] := false;
+    closed_blocked[t] := false;
   end;
-  mem[0] := 0;
-  mem[1] := 0;
-  lock_owner := NO_THREAD;
+  for b : bank_t do
+    mem[b][0] := 0;
+    mem[b][1] := 0;
+    lock_owner[b] := NO_THREAD;
+    undefine lock_new[b];
+  end;
   memops := 0;
   irq := IRQ_IDLE;
   irqs_left := ENTRY_IRQS;
@@ -647,15 +805,18 @@ begin
 end;
 
 invariant "lock owner is between its passes"
-  lock_owner != NO_THREAD ->
-    (core[lock_owner].st = TS_MID
-     | (core[lock_owner].st = TS_WAIT & core[lock_owner].pc = 0));
+  forall b : bank_t do
+    lock_owner[b] != NO_THREAD ->
+      (core[lock_owner[b]].mbank = b
+       & (core[lock_owner[b]].st = TS_MID
+          | (core[lock_owner[b]].st = TS_WAIT & core[lock_owner[b]].pc = 0)))
+  end;
 
 invariant "memop pass holds the lock"
-  forall t : tid_t do core[t].st = TS_MID -> lock_owner = t end;
+  forall t : tid_t do core[t].st = TS_MID -> lock_owner[core[t].mbank] = t end;
 
 invariant "memop count"
-  mem[0] = memops + unlocks_in_flight();
+  mem[0][0] + mem[1][0] = memops + unlocks_in_flight();
 
 invariant "no response outside a wait"
   forall t : tid_t do
@@ -668,7 +829,10 @@ invariant "no lost wake"
   SPURIOUS_WAKE
   | forall t : tid_t do
       core[t].st = TS_PARKED ->
-        (wake_out[t] | (waiter[t] & lock_owner != NO_THREAD & lock_owner != t))
+        (wake_out[t]
+         | exists b : bank_t do
+             waiter[t][b] & lock_owner[b] != NO_THREAD & lock_owner[b] != t
+           end)
     end;
 
 invariant "lock starvation bound"
@@ -693,11 +857,15 @@ cover "reserved thread holds its memop first pass before its request"
       t = RESERVED & entry_held(t) & core[t].st = TS_READY & core[t].pc = 0
     end;
 
-cover "woken thread that met no lock holds no memop first pass"
-  !INTERLEAVED
+cover "lock-read closed for a woken thread"
+  !INTERLEAVED | !HOLD_RULE
+  | exists t : tid_t do core[t].st = TS_WAIT & core[t].lock_closed end;
+
+cover "first pass to another bank sent while a woken thread has a bank taken"
+  !INTERLEAVED | !HOLD_RULE | MEMOP_BANKS = 1 | !BANKS_TAKEN_AT_ISSUE
   | exists t : tid_t do
-      t != RESERVED & core[t].st = TS_READY & core[t].pc = 0 & !core[t].woken & !held(t)
-      & exists u : tid_t do u != t & woken_for_hold(u) & !counts_for_hold(u) end
+      core[t].st = TS_ISSUED & !core[t].closed[core[t].mbank]
+      & exists b : bank_t do core[t].closed[b] end
     end;
 
 cover "entry abandons a parked or woken packet"

@@ -13,6 +13,7 @@ const
   WAKE_AFTER_W_IGNORED : false;
   KILL_SPARES_R : false;
   MWR_KEPT_ON_REMOVAL : false;
+  CLOSED_NO_WAKE : false;
 
   -- requests of a removed packet in E2 that are held back, both true in the design
   GATE_READS : true;
@@ -35,7 +36,7 @@ type
 
   kind_t : enum { AK_NONE, AK_LOAD, AK_STORE, AK_LOCK, AK_UNLOCK };
   code_t : enum { RSP_OK, RSP_RETRY, RSP_ERROR };
-  choice_t : enum { MEM_SERVE, MEM_RETRY, MEM_ERROR };
+  choice_t : enum { MEM_SERVE, MEM_RETRY, MEM_ERROR, MEM_CLOSE };
   state_t : enum { TS_RUNNING, TS_PARKED, TS_DONE };
   owner_t : enum { LK_FREE, LK_CORE, LK_OTHER };
 
@@ -398,6 +399,8 @@ ruleset issue : boolean; choice0 : choice_t; choice1 : choice_t; wake : boolean;
      | (pipe[3].valid & !pipe[3].mwr & (!dec.kill | !GATE_READS | !GATE_WRITES)))
     & (events_left > 0 | (choice0 != MEM_ERROR & choice1 != MEM_ERROR))
     & !(choice0 = MEM_ERROR & choice1 = MEM_ERROR)
+    & choice1 != MEM_CLOSE
+    & (choice0 != MEM_CLOSE | (first_pass(pipe[3]) & !dec.kill & choice1 = MEM_SERVE))
     & (!wake | wake_owed | SPURIOUS_WAKE)
     & (!lock_event | (LOCK_THREAD & lock != LK_CORE & !pipe[3].valid))
     & (!interrupt | (events_left > 0 & st = TS_PARKED & !wake))
@@ -435,7 +438,19 @@ ruleset issue : boolean; choice0 : choice_t; choice1 : choice_t; wake : boolean;
     end;
 
     -- requests leave in E2, gated by the registered decision
-    if pipe[3].valid then
+    if choice0 = MEM_CLOSE then
+      -- lock-read closed in E1, answered RETRY by the core with the wake recorded in E2
+      pipe[3].sent[0] := true;
+      pipe[3].sent[1] := false;
+      pipe[3].from_entry[0] := false;
+      pipe[3].from_entry[1] := false;
+      pipe[3].code[0] := RSP_RETRY;
+      undefine pipe[3].code[1];
+      undefine pipe[3].rdata;
+      if !CLOSED_NO_WAKE then
+        pipe[3].wake := true;
+      end;
+    elsif pipe[3].valid then
       for p : port_t do
         k := access(pipe[3], p);
         pipe[3].from_entry[p] := k = AK_LOAD & uses_entry(pipe[3], p);

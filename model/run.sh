@@ -33,6 +33,14 @@ runs=(
   "protocol_interleaved_reserved_spurious|protocol|pass|RESERVED : 1;INTERLEAVED : true;SPURIOUS_WAKE : true;"
   "protocol_interleaved_spurious|protocol|pass|INTERLEAVED : true;SPURIOUS_WAKE : true;"
   "protocol_interleaved_lock_late|protocol|lock starvation bound|INTERLEAVED : true;LOCK_MET_AT_DECISION : true;"
+  "protocol_interleaved_no_close|protocol|lock starvation bound|INTERLEAVED : true;HOLD_RULE : false;"
+  "protocol_interleaved_banks_at_e1|protocol|lock starvation bound|INTERLEAVED : true;BANKS_TAKEN_AT_ISSUE : false;"
+  "protocol_interleaved_closed_replay_exempt|protocol|lock starvation bound|INTERLEAVED : true;CLOSED_REPLAY_EXEMPT : true;"
+  "protocol_interleaved_unlock_wake_late|protocol|lock starvation bound|INTERLEAVED : true;UNLOCK_WAKE_PROMPT : false;"
+  "protocol_interleaved_closed_keeps_banks|protocol|pass|INTERLEAVED : true;CLOSED_CLEARS_BANKS : false;"
+  "protocol_three_interleaved|protocol|lock starvation bound|NUM_THREADS : 3;ITERATIONS : 1;MEMOP_BANKS : 1;INTERLEAVED : true;"
+  "protocol_three_interleaved_closed|protocol|closed thread blocked again|NUM_THREADS : 3;MEMOP_BANKS : 1;STREAK_BOUND : 4;INTERLEAVED : true;"
+  "protocol_three_interleaved_live|protocol|pass|NUM_THREADS : 3;ITERATIONS : 1;MEMOP_BANKS : 1;STREAK_BOUND : 2;INTERLEAVED : true;"
   "replay|replay|pass|"
   "replay_no_lock|replay|pass|LOCK_THREAD : false;"
   "replay_spurious|replay|pass|SPURIOUS_WAKE : true;"
@@ -48,6 +56,7 @@ runs=(
   "replay_wake_after_w_ignored|replay|no lost wake|WAKE_AFTER_W_IGNORED : true;"
   "replay_mwr_kept|replay|parked thread has no packet in flight|MWR_KEPT_ON_REMOVAL : true;"
   "replay_kill_spares_r|replay|parked thread has no packet in flight|KILL_SPARES_R : true;"
+  "replay_closed_no_wake|replay|no lost wake|CLOSED_NO_WAKE : true;"
 )
 
 check() {
