@@ -294,22 +294,43 @@ module tb_eel_core
   assign dmem_req_model = probe_req.valid ? {dmem_req[1], probe_req} : dmem_req;
 
   // data retries in the timed log
+  // A lock-read closed in E1 is not sent and is answered RETRY by the core
+  // itself, so it is logged as a RETRY of its port from the closed flag of
+  // eel_du, the one signal read inside the core.
   dmem_req_t [NumPorts-1:0] req_stage1_q;
   dmem_req_t [NumPorts-1:0] req_stage2_q;
+  logic      [NumPorts-1:0] closed;
+  logic      [NumPorts-1:0] closed_stage1_q;
+  logic      [NumPorts-1:0] closed_stage2_q;
+  tid_t      [NumPorts-1:0] closed_tid1_q;
+  tid_t      [NumPorts-1:0] closed_tid2_q;
+
+  assign closed = {u_core.g_du[1].u_du.lock_closed_e2_o, u_core.g_du[0].u_du.lock_closed_e2_o};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_stage1_q <= '0;
-      req_stage2_q <= '0;
+      req_stage1_q    <= '0;
+      req_stage2_q    <= '0;
+      closed_stage1_q <= '0;
+      closed_stage2_q <= '0;
+      closed_tid1_q   <= '0;
+      closed_tid2_q   <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         if (req_stage2_q[p].valid && dmem_rsp[p].valid && dmem_rsp[p].code != RSP_OK) begin
           u_trace.note($sformatf("%s T%0d port%0d", dmem_rsp[p].code == RSP_RETRY ? "retry" : "error",
                                  req_stage2_q[p].tid, p));
         end
+        if (closed_stage2_q[p]) begin
+          u_trace.note($sformatf("retry T%0d port%0d", closed_tid2_q[p], p));
+        end
+        closed_tid1_q[p] <= dmem_req[p].tid;
       end
-      req_stage1_q <= dmem_req;
-      req_stage2_q <= req_stage1_q;
+      req_stage1_q    <= dmem_req;
+      req_stage2_q    <= req_stage1_q;
+      closed_stage1_q <= closed;
+      closed_stage2_q <= closed_stage1_q;
+      closed_tid2_q   <= closed_tid1_q;
     end
   end
 
