@@ -207,6 +207,9 @@ is therefore also present in the scheduler's unit testbench.
    * - ``eel_cover_sched``
      - ``VectorIssued``
      - The scheduler issues an interrupt vector (``vec_issue_o``)
+   * - ``eel_cover_sched``
+     - ``LockReadClosed``
+     - A memop lock-read in E2 is closed by ``eel_du`` and not sent (``lock_closed_i``)
 
 The cover points of the RTL (``EEL_COVER``) are reported with these, under the
 module that holds them. After the split of ``eel_flow`` and ``eel_sched`` the

@@ -44,6 +44,8 @@ grant places in R.
    * - ``irq_req_i``
      - free line, valid bit equal to ``irq_next_i`` of the last cycle (low in
        the first cycle after reset)
+   * - ``lock_closed_i``
+     - free per port while E2 holds a memop first pass, low otherwise
    * - ``wdec_i``
      - constrained to the packet that left W in the last cycle
    * - ``rst_ni``

@@ -358,23 +358,23 @@ one cycle. A registered exception acts like the park for removal and issue.
        removed there sends no lock-read and gets no write micro-op.
    * - Selection of t, wake for t
      - The selection stands. The wake is recorded for every packet of t
-       between E2 and W+1 and counts for the memop hold from the next cycle.
+       between E2 and W+1, and t counts as woken for a new memop first pass
+       from the next cycle.
    * - Selection of t, store of t in E2
      - Both stand. The store rule only looks at R and E1.
    * - Wake for t, store of t in E2
      - The wake is recorded for the store's packet, whose request leaves in
        this cycle.
    * - Park of t, selection of u
-     - u is selected as if t were absent. A memop first pass of u is still
-       subject to the memop hold, which already counts t as woken if a wake
-       was recorded for its packet.
+     - u is selected as if t were absent. For a memop first pass of u, t
+       already counts as woken if a wake was recorded for its packet.
    * - Park of t, wake for u
      - Independent. The wake is recorded for the packets of u.
    * - Park of t, store of u in E2
      - The store of u leaves. Removal acts only on the packets of t.
    * - Selection of u, wake for t
-     - The selection stands. If u's head is a new memop first pass, the hold
-       sees t as woken from the next cycle on.
+     - The selection stands. If u's head is a new memop first pass, t counts
+       as woken for it from the next cycle on.
    * - Selection of u, store of t in E2
      - Both stand.
    * - Wake for t, store of u in E2
@@ -875,7 +875,7 @@ thread that has been woken from it and has not re-issued its parked packet.
 In dynamic mode the first pass is held in S while any other thread is woken.
 In interleaved mode it issues in its own turn, and the check is made in E1,
 where its bank is known. ``eel_sched`` keeps, for each thread, the TCM banks
-on which its last requests met another thread's lock. When a memop first pass
+of its last requests that met another thread's lock. When a memop first pass
 issues, the banks of every other woken thread are registered for it and
 reach ``eel_du`` in E1 (``closed_banks_o``). If the lock-read touches one of
 these banks, ``eel_du`` does not send it and answers it RETRY in W itself, and

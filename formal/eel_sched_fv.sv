@@ -10,6 +10,7 @@ module eel_sched_fv
   input wdec_t                         wdec_i,
   input logic         [MaxThreads-1:0] wake_i,
   input dmem_req_t    [NumPorts-1:0]   dmem_req_i,
+  input logic         [NumPorts-1:0]   lock_closed_i,
   input run_ctl_t                      run_ctl_i,
   input sched_cfg_t                    sched_cfg_i,
   input irq_req_t     [MaxThreads-1:0] irq_req_i,
@@ -74,6 +75,8 @@ module eel_sched_fv
     .wdec_i          (wdec_i),
     .wake_i          (wake_i),
     .dmem_req_i      (dmem_req_i),
+    .closed_banks_o  (),
+    .lock_closed_i   (lock_closed_i),
     .run_ctl_i       (run_ctl_i),
     .sched_cfg_i     (sched_cfg_i),
     .state_o         (state),
@@ -277,6 +280,13 @@ module eel_sched_fv
   always_comb begin
     if (rst_n && wdec_i.valid && wdec_i.is_wait) begin
       assume (wdec_i.commit && decided_q.is_wait);
+    end
+  end
+
+  // eel_du closes only the lock-read of a memop first pass in E2
+  always_comb begin
+    if (rst_n && lock_closed_i != '0) begin
+      assume (shadow[StE2].valid && shadow[StE2].first);
     end
   end
 

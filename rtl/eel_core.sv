@@ -74,10 +74,12 @@ module eel_core
   logic                                 req_ok;
   pres_t [NumSlots-1:0]                 cmp_e1;
   logic [NumPorts-1:0]                  misalign;
+  bank_mask_t                           closed_banks;
 
   // results
   lane_t [NumSlots-1:0]                 lane_e2;
   lane_t [NumPorts-1:0]                 base_e2;
+  logic [NumPorts-1:0]                  lock_closed;
   pres_t [NumSlots-1:0]                 pred_e2;
   flow_res_t                            flow_res;
   xu_w_t [1:0]                          xu_w;
@@ -145,6 +147,8 @@ module eel_core
     .wdec_i(wdec_q),
     .wake_i(dmem_wake_i),
     .dmem_req_i(dmem_req_o),
+    .closed_banks_o(closed_banks),
+    .lock_closed_i(lock_closed),
     .run_ctl_i(run_ctl),
     .sched_cfg_i(sched_cfg),
     .state_o(thread_state),
@@ -220,6 +224,7 @@ module eel_core
       .cs_i(cs_val[p]),
       .en_e1_i(slot_en[SlotD0+p]),
       .req_ok_e1_i(req_ok),
+      .closed_banks_e1_i(closed_banks),
       .misalign_e1_o(misalign[p]),
       .cmp_e1_o(cmp_e1[SlotD0+p]),
       .lane_e2_o(lane_e2[SlotD0+p]),
@@ -227,6 +232,7 @@ module eel_core
       .pred_e2_o(pred_e2[SlotD0+p]),
       .dmem_req_o(dmem_req_o[p]),
       .dmem_rsp_i(dmem_rsp_i[p]),
+      .lock_closed_e2_o(lock_closed[p]),
       .ld_w_o(ld_w[p]),
       .stat_w_o(dstat_w[p]),
       .st_w_o(st_w[p]),

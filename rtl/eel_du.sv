@@ -17,6 +17,7 @@ module eel_du
   input  logic [31:0]              cs_i,
   input  logic                     en_e1_i,
   input  logic                     req_ok_e1_i,
+  input  bank_mask_t               closed_banks_e1_i,
 
   output logic                     misalign_e1_o,
   output pres_t                    cmp_e1_o,
@@ -25,6 +26,7 @@ module eel_du
   output pres_t                    pred_e2_o,
 
   output dmem_req_t                dmem_req_o,
+  output logic                     lock_closed_e2_o,
   input  dmem_rsp_t                dmem_rsp_i,
 
   output lane_t                    ld_w_o,
@@ -56,6 +58,7 @@ module eel_du
     logic        store;
     logic        lock;
     logic        unlock;
+    logic        closed;
     logic        sent;
     logic        replay;
     logic        sign;
@@ -138,6 +141,13 @@ module eel_du
 
   assign misalign_e1_o = mem_e1 & en_e1_i & misalign_e1;
 
+  // lock-read to a bank closed for a woken thread
+  // A memop is never a doubleword, so its lock-read touches the bank of its
+  // address alone.
+  logic closed_hit_e1;
+
+  assign closed_hit_e1 = (addr_e1[31:18] == '0) & closed_banks_e1_i[addr_e1[5:3]];
+
   // ALU32
   logic [31:0] alu_b;
   logic [63:0] alu_result;
@@ -211,6 +221,7 @@ module eel_du
     access_e1_d.store = access_e1 & uop_e1_q.mem.store;
     access_e1_d.lock = access_e1 & uop_e1_q.mem.memop;
     access_e1_d.unlock = unlock_e1;
+    access_e1_d.closed = access_e1 & uop_e1_q.mem.memop & closed_hit_e1;
     access_e1_d.sent = 1'b0;
     access_e1_d.replay = 1'b0;
     access_e1_d.sign = uop_e1_q.mem.sign;
@@ -280,7 +291,7 @@ module eel_du
   assign pred_e2_o = '{en: valid_e2 & pred_e2_q.en, pd: pred_e2_q.pd, val: pred_e2_q.val};
 
   assign replay_e2 = access_e2_q.load & done_q[tid_e2];
-  assign req_e2 = valid_e2 & ~replay_e2
+  assign req_e2 = valid_e2 & ~replay_e2 & ~access_e2_q.closed
                 & (access_e2_q.load | access_e2_q.store | access_e2_q.lock | access_e2_q.unlock);
 
   assign dmem_req_o.valid = req_e2;
@@ -291,6 +302,8 @@ module eel_du
   assign dmem_req_o.tid = tid_e2;
   assign dmem_req_o.addr = access_e2_q.addr;
   assign dmem_req_o.wdata = access_e2_q.data;
+
+  assign lock_closed_e2_o = valid_e2 & access_e2_q.closed;
 
   // E2 to W
   access_t access_e2_d;
@@ -303,6 +316,7 @@ module eel_du
     access_e2_d.store = valid_e2 & access_e2_q.store;
     access_e2_d.lock = valid_e2 & access_e2_q.lock;
     access_e2_d.unlock = valid_e2 & access_e2_q.unlock;
+    access_e2_d.closed = valid_e2 & access_e2_q.closed;
     access_e2_d.sent = req_e2;
     access_e2_d.replay = valid_e2 & replay_e2;
   end
@@ -335,7 +349,10 @@ module eel_du
   assign lock_w  = valid_w & access_w_q.lock;
   assign unlock_w = valid_w & access_w_q.unlock;
 
-  assign code_w  = access_w_q.replay ? RSP_OK : dmem_rsp_i.code;
+  // A closed lock-read was never sent, so it is answered RETRY here and takes
+  // no lock, which leaves its write micro-op with nothing to send.
+  assign code_w  = access_w_q.closed ? RSP_RETRY
+                 : access_w_q.replay ? RSP_OK : dmem_rsp_i.code;
   assign raw_w   = access_w_q.replay ? kept_q[tid_w] : dmem_rsp_i.rdata;
 
   // load extension
@@ -470,5 +487,13 @@ module eel_du
   `EEL_ASSERT(RspOnlyAfterReq, dmem_rsp_i.valid |-> access_w_q.sent)
   `EEL_ASSERT(ReqAnswered, access_w_q.sent |-> dmem_rsp_i.valid)
   `EEL_ASSERT(ReplayNotSent, access_w_q.replay |-> !access_w_q.sent)
+  `EEL_ASSERT(ClosedOnlyLock, lock_closed_e2_o |-> access_e2_q.lock
+                              && access_e2_q.addr[31:18] == '0)
+  `EEL_ASSERT(ClosedNotSent, lock_closed_e2_o |-> !dmem_req_o.valid)
+  `EEL_ASSERT(ClosedNotSentW, access_w_q.closed |-> !access_w_q.sent)
+  `EEL_ASSERT(ClosedRetry, lock_w && access_w_q.closed
+                           |-> stat_w_o.active && stat_w_o.code == RSP_RETRY)
+  `EEL_ASSERT(ClosedNoUnlock, lock_w && access_w_q.closed |=> !unlock_e1 && !locked_q.valid)
+  `EEL_ASSERT(LockNotDouble, access_e1 && uop_e1_q.mem.memop |-> uop_e1_q.mem.size != SZ_D)
 
 endmodule

@@ -26,6 +26,8 @@ module eel_sched
   /* verilator lint_off UNUSEDSIGNAL */
   input dmem_req_t [NumPorts-1:0]   dmem_req_i,
   /* verilator lint_on UNUSEDSIGNAL */
+  output bank_mask_t                closed_banks_o,
+  input  logic      [NumPorts-1:0]  lock_closed_i,
 
   input  run_ctl_t                       run_ctl_i,
   input  sched_cfg_t                     sched_cfg_i,
@@ -93,8 +95,10 @@ module eel_sched
   thread_vec_t                    entry_wait_d;
   thread_vec_t                    write_due;
   thread_vec_t                    woken;
-  thread_vec_t                    shared_q;
-  thread_vec_t                    shared;
+  bank_mask_t    [MaxThreads-1:0] met_banks_q;
+  bank_mask_t    [MaxThreads-1:0] met_banks;
+  bank_mask_t    [MaxThreads-1:0] closed_banks_q;
+  bank_mask_t    [MaxThreads-1:0] closed_banks;
   thread_vec_t                    sent;
   logic          [2:0]            lock_valid_q;
   tid_t          [2:0]            lock_tid_q;
@@ -263,7 +267,7 @@ module eel_sched
     end
   end
 
-  // woken as the memop hold sees it
+  // woken as the memop hold and the closed banks see it
   // A thread counts as woken from the cycle its wake is recorded for a packet
   // in E3, W or the cycle after W, before the park is seen, until it
   // re-issues or commits. Missing the early wake lets an owner lock the word
@@ -278,19 +282,19 @@ module eel_sched
     end
   end
 
-  // accesses that met another thread's lock
+  // banks on which accesses met another thread's lock
   // A lock-read holds its bank until the write-unlock four cycles later, so a
   // TCM request of another thread in the three cycles between meets the lock
   // if it touches that bank. The thread's last requests decide, which for a
-  // woken thread are those of its parked packet. A retried lock-read is
-  // still taken for a lock, which only holds a first pass that did not need
-  // it.
+  // woken thread are those of its parked packet. A retried lock-read still
+  // counts as a lock. A lock-read closed by eel_du is not sent, counts as the
+  // thread's last request and clears its banks.
   always_comb begin
     lock_now      = 1'b0;
     lock_now_tid  = '0;
     lock_now_bank = '0;
     sent          = '0;
-    shared        = '0;
+    met_banks     = '0;
     for (int p = 0; p < NumPorts; p++) begin
       logic [2:0] first;
       logic [2:0] last;
@@ -310,29 +314,57 @@ module eel_sched
         for (int k = 0; k < 3; k++) begin
           if (tcm && lock_valid_q[k] && lock_tid_q[k] != dmem_req_i[p].tid &&
               (lock_bank_q[k] == first || lock_bank_q[k] == last)) begin
-            shared[dmem_req_i[p].tid] = 1'b1;
+            met_banks[dmem_req_i[p].tid][first] = 1'b1;
+            met_banks[dmem_req_i[p].tid][last]  = 1'b1;
           end
         end
       end
+    end
+    if (lock_closed_i != '0) begin
+      sent[tid_q[StE2]] = 1'b1;
     end
     for (int t = 0; t < MaxThreads; t++) begin
       head_memop[t] = head_sum_i[t].has_memop;
     end
   end
 
+  // banks closed to a memop first pass
+  // The banks of the other woken threads are taken per thread and registered
+  // on the grant of the thread's first pass, which keeps the S select off
+  // their path. A thread has at most one first pass between S and E1.
+  always_comb begin
+    for (int t = 0; t < MaxThreads; t++) begin
+      closed_banks[t] = '0;
+      if (!sched_cfg_i.dynamic &&
+          !(sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t))) begin
+        for (int u = 0; u < MaxThreads; u++) begin
+          if (u != t && woken[u]) begin
+            closed_banks[t] |= met_banks_q[u];
+          end
+        end
+      end
+    end
+  end
+
+  assign closed_banks_o = valid_q[StE1] && first_q[StE1] ? closed_banks_q[tid_q[StE1]] : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shared_q     <= '0;
-      lock_valid_q <= '0;
-      lock_tid_q   <= '0;
-      lock_bank_q  <= '0;
+      met_banks_q    <= '0;
+      closed_banks_q <= '0;
+      lock_valid_q   <= '0;
+      lock_tid_q     <= '0;
+      lock_bank_q    <= '0;
     end else begin
       lock_valid_q <= {lock_valid_q[1:0], lock_now};
       lock_tid_q   <= {lock_tid_q[1:0], lock_now_tid};
       lock_bank_q  <= {lock_bank_q[1:0], lock_now_bank};
       for (int t = 0; t < MaxThreads; t++) begin
         if (sent[t]) begin
-          shared_q[t] <= shared[t];
+          met_banks_q[t] <= met_banks[t];
+        end
+        if (grant[t] && head_sum[t].has_memop) begin
+          closed_banks_q[t] <= closed_banks[t];
         end
       end
     end
@@ -384,7 +416,6 @@ module eel_sched
     .in_e2_i      (in_e2),
     .hold_i       (hold),
     .woken_i      (woken),
-    .shared_i     (shared_q),
     .replay_i     (replay),
     .entry_hold_i (entry_hold),
     .slot_taken_i (write_slot || op_slot),
@@ -565,13 +596,15 @@ module eel_sched
   end
 
   // wake record of the packets in E3, W and the cycle after W
+  // A lock-read closed by eel_du is answered RETRY in W, so its packet takes
+  // a wake in E2 and replays as soon as it has parked.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wake_e3_q  <= 1'b0;
       wake_w_q   <= 1'b0;
       wake_dec_q <= 1'b0;
     end else begin
-      wake_e3_q  <= wake_i[tid_q[StE2]];
+      wake_e3_q  <= wake_i[tid_q[StE2]] || lock_closed_i != '0;
       wake_w_q   <= wake_e3_q || wake_i[tid_q[StE3]];
       wake_dec_q <= wake_w_q || wake_i[tid_q[StW]];
     end
@@ -898,23 +931,19 @@ module eel_sched
 
   // own turns in interleaved mode
   // An owner that nothing of its own holds issues in its turn. Of the holds on
-  // a memop first pass only its own write pass, its own coming request and a
-  // woken thread whose access met another thread's lock may cost it the turn.
+  // a memop first pass only its own write pass and its own coming request may
+  // cost it the turn. A lock-read closed in E1 costs turns only by its park.
   logic owner_free;
   logic owner_memop_held;
 
   always_comb begin
-    thread_vec_t sharing;
-    logic        reserved;
+    logic reserved;
 
     reserved = sched_cfg_i.resv_en && sched_cfg_i.resv_tid == turn;
-    sharing  = woken & shared_q;
-    sharing[turn] = 1'b0;
     owner_memop_held = head_sum[turn].has_memop &&
                        ((reserved && irq_next_i[turn] && irq_ie_i[turn] &&
                          !irq_req_i[turn].valid && !irq_live[turn]) ||
-                        (!reserved && (u_issue.after_write_q[turn] ||
-                                       (!replay[turn] && sharing != '0))));
+                        (!reserved && u_issue.after_write_q[turn]));
     owner_free = exists[turn] && head_valid[turn] && !hold[turn] && !u_issue.hazard[turn] &&
                  !owner_memop_held;
   end

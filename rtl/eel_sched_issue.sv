@@ -20,7 +20,6 @@ module eel_sched_issue
   input logic [MaxThreads-1:0] in_e2_i,
   input logic [MaxThreads-1:0] hold_i,
   input logic [MaxThreads-1:0] woken_i,
-  input logic [MaxThreads-1:0] shared_i,
   input logic [MaxThreads-1:0] replay_i,
   input logic [MaxThreads-1:0] entry_hold_i,
   input logic                  slot_taken_i,
@@ -131,16 +130,16 @@ module eel_sched_issue
   end
 
   // memop first pass
-  // The replay of a woken thread is exempt, or two woken memop threads hold
-  // each other for ever. The first own turn after a write pass is skipped so
-  // that the unlock wake of the memory reaches the hold first. In interleaved
-  // mode only a woken thread whose access met another thread's lock holds the
-  // others.
+  // Only dynamic mode holds a first pass for a woken thread, and interleaved
+  // mode closes its lock-read in E1 instead. The replay of a woken thread is
+  // exempt, or two woken memop threads hold each other for ever. The first
+  // own turn after a write pass is skipped so that the unlock wake of the
+  // memory is recorded first.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
       thread_vec_t others;
 
-      others = sched_cfg_i.dynamic ? woken_i : woken_i & shared_i;
+      others = sched_cfg_i.dynamic ? woken_i : '0;
       others[t] = 1'b0;
       memop_head[t] = head_sum_i[t].has_memop;
       memop_hold[t] = memop_head[t] &&

@@ -8,6 +8,7 @@ module eel_cover_sched
   input logic                           clk_i,
   input logic                           rst_ni,
   input thread_state_e [MaxThreads-1:0] state_i,
+  input logic          [  NumPorts-1:0] lock_closed_i,
   // observers look at a few fields of whole structs
   /* verilator lint_off UNUSEDSIGNAL */
   input sched_cfg_t                     sched_cfg_i,
@@ -78,6 +79,9 @@ module eel_cover_sched
   `EEL_COVER(ParkedAbandoned, abandon_i.valid)
   `EEL_COVER(VectorIssued, vec_issue_i.valid)
 
+  // memop lock-read closed by eel_du for a woken thread
+  `EEL_COVER(LockReadClosed, lock_closed_i != '0)
+
 endmodule
 
 bind eel_sched eel_cover_sched #(
@@ -86,6 +90,7 @@ bind eel_sched eel_cover_sched #(
   .clk_i(clk_i),
   .rst_ni(rst_ni),
   .state_i(state_o),
+  .lock_closed_i(lock_closed_i),
   .sched_cfg_i(sched_cfg_i),
   .grant_i(grant_o),
   .abandon_i(abandon_o),

@@ -294,22 +294,37 @@ module tb_eel_core
   assign dmem_req_model = probe_req.valid ? {dmem_req[1], probe_req} : dmem_req;
 
   // data retries in the timed log
+  // A lock-read that eel_du closes in E1 sends no request, and eel_du answers
+  // it RETRY in W itself, so the note is taken from the core.
   dmem_req_t [NumPorts-1:0] req_stage1_q;
   dmem_req_t [NumPorts-1:0] req_stage2_q;
+  logic      [NumPorts-1:0] closed_stage1_q;
+  logic      [NumPorts-1:0] closed_stage2_q;
+  tid_t                     closed_tid1_q;
+  tid_t                     closed_tid2_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_stage1_q <= '0;
-      req_stage2_q <= '0;
+      req_stage1_q    <= '0;
+      req_stage2_q    <= '0;
+      closed_stage1_q <= '0;
+      closed_stage2_q <= '0;
+      closed_tid1_q   <= '0;
+      closed_tid2_q   <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         if (req_stage2_q[p].valid && dmem_rsp[p].valid && dmem_rsp[p].code != RSP_OK) begin
           u_trace.note($sformatf("%s T%0d port%0d", dmem_rsp[p].code == RSP_RETRY ? "retry" : "error",
                                  req_stage2_q[p].tid, p));
         end
+        if (closed_stage2_q[p]) u_trace.note($sformatf("retry T%0d port%0d", closed_tid2_q, p));
       end
-      req_stage1_q <= dmem_req;
-      req_stage2_q <= req_stage1_q;
+      req_stage1_q    <= dmem_req;
+      req_stage2_q    <= req_stage1_q;
+      closed_stage1_q <= u_core.lock_closed;
+      closed_stage2_q <= closed_stage1_q;
+      closed_tid1_q   <= u_core.pipe[StE2].tid;
+      closed_tid2_q   <= closed_tid1_q;
     end
   end
 

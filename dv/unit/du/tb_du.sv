@@ -13,12 +13,14 @@ module tb_du;
   logic [31:0]              cs_i;
   logic                     en_e1_i;
   logic                     req_ok_e1_i;
+  bank_mask_t               closed_banks_e1_i;
   logic                     misalign_e1_o;
   pres_t                    cmp_e1_o;
   lane_t                    lane_e2_o;
   lane_t                    base_e2_o;
   pres_t                    pred_e2_o;
   dmem_req_t                dmem_req_o;
+  logic                     lock_closed_e2_o;
   dmem_rsp_t                dmem_rsp_i;
   lane_t                    ld_w_o;
   dstat_t                   stat_w_o;
@@ -42,12 +44,14 @@ module tb_du;
     .cs_i(cs_i),
     .en_e1_i(en_e1_i),
     .req_ok_e1_i(req_ok_e1_i),
+    .closed_banks_e1_i(closed_banks_e1_i),
     .misalign_e1_o(misalign_e1_o),
     .cmp_e1_o(cmp_e1_o),
     .lane_e2_o(lane_e2_o),
     .base_e2_o(base_e2_o),
     .pred_e2_o(pred_e2_o),
     .dmem_req_o(dmem_req_o),
+    .lock_closed_e2_o(lock_closed_e2_o),
     .dmem_rsp_i(dmem_rsp_i),
     .ld_w_o(ld_w_o),
     .stat_w_o(stat_w_o),
@@ -221,7 +225,20 @@ module tb_du;
     logic [31:0] old;
     logic [31:0] operand;
     logic [31:0] lock_addr;
+    bank_mask_t  banks;
+    bit          closed;
+    int          tag;
   } packet_t;
+
+  // packets of the directed case of closed banks
+  localparam int TagClosed = 1;
+  localparam int TagClosedWrite = 2;
+  localparam int TagOpen = 3;
+  localparam int TagOpenWrite = 4;
+  localparam int TagLoad = 5;
+  localparam int TagL2 = 6;
+  localparam int TagL2Write = 7;
+  localparam int NumTags = 8;
 
   function automatic rsp_code_e random_code(int retry_pct, int error_pct);
     int roll;
@@ -313,6 +330,7 @@ module tb_du;
     p.en = $urandom_range(99) < 85;
     p.other_fault = $urandom_range(99) < 4;
     p.other_code = random_code(15, 3);
+    p.banks = ($urandom_range(99) < 40) ? bank_mask_t'($urandom) : '0;
 
     kind = $urandom_range(99);
     if (kind < 10) begin
@@ -393,6 +411,13 @@ module tb_du;
     return is_mem(p) && p.en && !e1_fault(p);
   endfunction
 
+  function automatic bit lock_closed(packet_t p);
+    logic [31:0] addr;
+    logic [31:0] next;
+    ref_agu(p.uop.mem.mode, p.uop.mem.size, p.a[31:0], p.b[31:0], p.uop.imm, p.cs, addr, next);
+    return is_access(p) && p.uop.mem.memop && (addr[31:18] == '0) && p.banks[addr[5:3]];
+  endfunction
+
   // write micro-op of a memop first pass that is entering W
   function automatic packet_t write_of(packet_t first);
     packet_t     p;
@@ -447,6 +472,10 @@ module tb_du;
   int cover_unlock[4];
   int cover_write_removed;
   int cover_keep_behind;
+  int cover_closed;
+  int cover_open_lock;
+  int cover_closed_bank_access;
+  int cover_closed_bank_l2;
 
   task automatic drive_inputs();
     packet_t e1;
@@ -477,6 +506,9 @@ module tb_du;
     if (e1.valid && !e1.mwr) req_ok_e1_i = !e1_fault(e1);
     else req_ok_e1_i = $urandom_range(1) != 0;
     for (int k = 0; k < NumPreds; k++) preds_i[k] = 8'($urandom);
+    closed_banks_e1_i = e1.valid ? e1.banks : bank_mask_t'($urandom);
+    stage[StE1].closed = lock_closed(e1);
+    if (stage[StE1].closed) stage[StE1].code = RSP_RETRY;
 
     dmem_rsp_i = rsp_pipe[0];
 
@@ -539,8 +571,16 @@ module tb_du;
       spent_tid = p.tid;
       cover_replay_hit++;
     end
-    expect_bit = (is_access(p) && !p.replay) || (p.valid && p.mwr && p.locked);
+    expect_bit = (is_access(p) && !p.replay && !p.closed) || (p.valid && p.mwr && p.locked);
     `CHECK(dmem_req_o.valid == expect_bit, "dmem_req_o.valid")
+    `CHECK(lock_closed_e2_o == (p.valid && p.closed), "lock_closed_e2_o")
+    if (is_access(p) && (addr[31:18] == '0) && !p.closed && p.banks != '0) begin
+      if (p.uop.mem.memop) cover_open_lock++;
+      else if (p.banks[addr[5:3]]) cover_closed_bank_access++;
+    end
+    if (is_access(p) && p.uop.mem.memop && (addr[31:18] != '0) && p.banks[addr[5:3]]) begin
+      cover_closed_bank_l2++;
+    end
     if (expect_bit && dmem_req_o.valid && p.mwr) begin
       `CHECK(dmem_req_o.we && dmem_req_o.unlock && !dmem_req_o.lock, "write-unlock kind")
       `CHECK(dmem_req_o.size == p.uop.mem.size && dmem_req_o.tid == p.tid, "write-unlock size")
@@ -615,6 +655,7 @@ module tb_du;
       `CHECK(stat_w_o.code == (p.replay ? RSP_OK : p.code), "stat_w_o.code")
     end
     if (is_access(p) && p.uop.mem.memop && (p.code == RSP_OK)) cover_lock_ok++;
+    if (p.valid && p.closed) cover_closed++;
     if (!TRACE) begin
       `CHECK(st_w_o == '0, "st_w_o without TRACE")
     end else begin
@@ -639,9 +680,12 @@ module tb_du;
   endtask
 
   // memory answers two cycles later, with random codes and data
+  // An idle port carries code OK and random data, which an access that sent
+  // nothing must not take for its answer.
   task automatic sample_request();
     dmem_rsp_t rsp;
     rsp = '0;
+    rsp.rdata = {$urandom, $urandom};
     if (dmem_req_o.valid) begin
       rsp.valid = 1'b1;
       rsp.code = dmem_req_o.unlock ? RSP_OK : random_code(20, 5);
@@ -687,6 +731,9 @@ module tb_du;
       saved[w.tid] = w;
       saved[w.tid].replay = 1'b0;
       saved[w.tid].sent = 1'b0;
+      saved[w.tid].closed = 1'b0;
+      saved[w.tid].code = RSP_OK;
+      saved[w.tid].banks = ($urandom_range(99) < 40) ? bank_mask_t'($urandom) : '0;
       saved[w.tid].other_code = w.uop.mem.memop ? RSP_OK : random_code(15, 3);
       has_saved[w.tid] = 1'b1;
     end
@@ -749,6 +796,114 @@ module tb_du;
           stage[s].valid = 1'b0;
         end
       end
+    end
+  endtask
+
+  // closed banks, directed
+  // Thread 1 runs a lock-read to closed bank 3, a lock-read to open bank 4, a
+  // load to bank 3 and an L2 lock-read with the bank bits of bank 3, one at a
+  // time. Nothing removes a write micro-op here, so the one behind the closed
+  // lock-read reaches E2 and must stay silent.
+  int directed_e2[NumTags];
+  int directed_w[NumTags];
+
+  function automatic packet_t directed_packet(int tag, bit memop, logic [31:0] base);
+    packet_t p;
+    uop_t    u;
+    p = '{default: '0, other_code: RSP_OK, code: RSP_OK};
+    u = '0;
+    p.valid = 1'b1;
+    p.tid = 2'd1;
+    p.en = 1'b1;
+    p.tag = tag;
+    p.banks = 8'b0000_1000;
+    p.a = {32'd0, base};
+    p.c = 64'd5;
+    u.cls = UC_MEM;
+    u.mem.size = SZ_W;
+    u.mem.mode = AM_IMM;
+    u.imm = 32'h18;
+    if (memop) begin
+      u.mem.memop = 1'b1;
+      u.mem.mop = MOP_ADD;
+      u.c = random_reg(1'b0);
+    end else begin
+      u.mem.load = 1'b1;
+      u.d = random_reg(1'b0);
+      u.d_long = 1'b1;
+    end
+    p.uop = u;
+    return p;
+  endfunction
+
+  task automatic check_directed();
+    packet_t p;
+
+    p = stage[StE2];
+    if (p.valid) directed_e2[p.tag]++;
+    case (p.valid ? p.tag : 0)
+      TagClosed: begin
+        `CHECK(!dmem_req_o.valid, "closed lock-read sent")
+        `CHECK(lock_closed_e2_o, "closed lock-read without lock_closed_e2_o")
+      end
+      TagClosedWrite: begin
+        `CHECK(!dmem_req_o.valid, "write micro-op of a closed lock-read sent a request")
+      end
+      TagOpen, TagLoad, TagL2: begin
+        `CHECK(dmem_req_o.valid && (dmem_req_o.lock == (p.tag != TagLoad)),
+               $sformatf("access %0d to an open or non-TCM bank not sent", p.tag))
+      end
+      default: ;
+    endcase
+    if (!(p.valid && (p.tag == TagClosed))) begin
+      `CHECK(!lock_closed_e2_o, "lock_closed_e2_o without a closed lock-read")
+    end
+
+    p = stage[StW];
+    if (p.valid) directed_w[p.tag]++;
+    if (p.valid && (p.tag == TagClosed)) begin
+      `CHECK(stat_w_o.active && (stat_w_o.code == RSP_RETRY), "closed lock-read not RETRY in W")
+      `CHECK(!ld_w_o.en, "closed lock-read wrote a register")
+    end
+    if (p.valid && (p.tag == TagClosedWrite)) begin
+      `CHECK(!st_w_o.en, "write micro-op of a closed lock-read traced a store")
+    end
+  endtask
+
+  task automatic directed_closed();
+    packet_t order[4];
+    int      next;
+    bit      busy;
+
+    order[0] = directed_packet(TagClosed, 1'b1, 32'h0000_0100);
+    order[1] = directed_packet(TagOpen, 1'b1, 32'h0000_0108);
+    order[2] = directed_packet(TagLoad, 1'b0, 32'h0000_0100);
+    order[3] = directed_packet(TagL2, 1'b1, 32'h1000_0100);
+    next = 0;
+    busy = 1'b0;
+    stage[StR] = order[next++];
+
+    for (cycle = 0; (cycle < 100) && ((next < 4) || busy); cycle++) begin
+      drive_inputs();
+      #1;
+      check_outputs();
+      check_directed();
+      sample_request();
+
+      for (int s = NumStages - 1; s > 0; s--) stage[s] = stage[s-1];
+      stage[StR] = '{default: '0, other_code: RSP_OK, code: RSP_OK};
+      busy = 1'b0;
+      for (int s = StE1; s <= StW; s++) busy |= stage[s].valid;
+      if (stage[StW].valid && is_mem(stage[StW]) && stage[StW].uop.mem.memop) begin
+        stage[StR] = write_of(stage[StW]);
+        stage[StR].tag = stage[StW].tag + 1;
+        stage[StR].banks = stage[StW].banks;
+      end else if (!busy && (next < 4)) begin
+        stage[StR] = order[next++];
+      end
+      busy |= stage[StR].valid;
+      @(posedge clk_i);
+      #1;
     end
   endtask
 
@@ -844,6 +999,13 @@ module tb_du;
     repeat (3) @(posedge clk_i);
     #1 rst_ni = 1'b1;
 
+    directed_closed();
+    for (int k = 1; k < NumTags; k++) begin
+      `CHECK((directed_e2[k] == 1) && (directed_w[k] == 1),
+             $sformatf("directed packet %0d seen %0d times in E2 and %0d in W", k,
+                       directed_e2[k], directed_w[k]))
+    end
+
     for (cycle = 0; cycle < cycles; cycle++) begin
       drive_inputs();
       #1;
@@ -860,6 +1022,8 @@ module tb_du;
                && (cover_replay_return > 0) && (cover_abandon > 0)
                && (cover_killed_request > 0) && (cover_stores > 0) && (cover_cmp > 0)
                && (cover_lock_ok > 0) && (cover_write_removed > 0) && (cover_keep_behind > 0)
+               && (cover_closed > 0) && (cover_open_lock > 0) && (cover_closed_bank_access > 0)
+               && (cover_closed_bank_l2 > 0)
                && (cover_unlock[0] > 0)
                && (cover_unlock[1] > 0) && (cover_unlock[2] > 0) && (cover_unlock[3] > 0);
 
@@ -873,6 +1037,8 @@ module tb_du;
     $display("memop lock-reads answered OK %0d, write-unlocks add %0d sub %0d and %0d or %0d, write micro-ops removed %0d",
              cover_lock_ok, cover_unlock[0], cover_unlock[1], cover_unlock[2], cover_unlock[3],
              cover_write_removed);
+    $display("lock-reads closed %0d, open %0d, other accesses to a closed bank %0d, L2 lock-reads with a closed bank's bits %0d",
+             cover_closed, cover_open_lock, cover_closed_bank_access, cover_closed_bank_l2);
     if (!coverage_ok) begin
       $display("ERROR coverage goal missed");
       errors++;

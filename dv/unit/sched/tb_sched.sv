@@ -14,6 +14,7 @@ module tb_sched
     bit   first;
     bit   mwr;
     bit   dbg;
+    bit   closed;
     pkt_summary_t summary;
   } flight_t;
 
@@ -30,6 +31,8 @@ module tb_sched
   wdec_t                          wdec;
   logic          [MaxThreads-1:0] wake;
   dmem_req_t     [NumPorts-1:0]   dmem_req;
+  bank_mask_t                     closed_banks;
+  logic          [NumPorts-1:0]   lock_closed;
   run_ctl_t                       run_ctl;
   sched_cfg_t                     sched_cfg;
   thread_state_e [MaxThreads-1:0] state;
@@ -61,6 +64,8 @@ module tb_sched
     .wdec_i          (wdec),
     .wake_i          (wake),
     .dmem_req_i      (dmem_req),
+    .closed_banks_o  (closed_banks),
+    .lock_closed_i   (lock_closed),
     .run_ctl_i       (run_ctl),
     .sched_cfg_i     (sched_cfg),
     .state_o         (state),
@@ -90,6 +95,7 @@ module tb_sched
   int unsigned   halt_pct;
   int unsigned   cfg_pct;
   int unsigned   memop_pct;
+  int unsigned   closed_pct;
   int unsigned   dbg_pct;
 
   // reference model state
@@ -125,6 +131,7 @@ module tb_sched
   int            write_removed;
   int            write_redirected;
   int            lock_read_gated;
+  int            lock_read_closed;
   int            decision_cycle_issues;
   int            dbg_ops;
   int            dbg_redirected;
@@ -332,7 +339,7 @@ module tb_sched
         wdec.commit  = 1'b1;
         wdec.is_wait = flight[w].summary.is_wait;
         if (flight[w].dbg) dbg_done = 1;
-      end else if (roll < park_pct) begin
+      end else if (flight[w].closed || roll < park_pct) begin
         wdec.park = 1'b1;
       end else if (roll < park_pct + exc_pct) begin
         wdec.exc   = 1'b1;
@@ -371,9 +378,9 @@ module tb_sched
       wake[t] = chance(wake_pct) != 0;
     end
 
-    // Data requests are left to the directed cases, so in interleaved mode no
-    // woken thread has met a lock and none holds a memop first pass.
-    // Interrupts are left to the interrupt testbench.
+    // Data requests are left to the directed cases, so no woken thread has
+    // met a lock and no bank is closed. Interrupts are left to the interrupt
+    // testbench.
     // The vector buffer is offered at random, and with no interrupt taken it
     // must never be granted.
     irq_req   = '0;
@@ -382,6 +389,17 @@ module tb_sched
     dmem_req  = '0;
     vec_ready = sched_cfg.resv_en && chance(50) != 0;
     vec_sum   = random_summary();
+
+    // A lock-read in E2 is still reported closed at random, which must park
+    // its packet and wake it at once.
+    lock_closed = '0;
+    w           = in_stage(StE2);
+    if (w >= 0 && flight[w].first &&
+        !(wdec.valid && (wdec.park || wdec.exc) && wdec.tid == flight[w].tid) &&
+        chance(closed_pct) != 0) begin
+      lock_closed[$urandom_range(NumPorts - 1)] = 1'b1;
+      flight[w].closed = 1;
+    end
 
     run_ctl = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -454,7 +472,12 @@ module tb_sched
     // wake record, from the cycle the requests leave in E2
     foreach (flight[i]) begin
       if (present(flight[i]) && age(flight[i]) >= 3 && wake[flight[i].tid]) flight[i].wake = 1;
+      if (present(flight[i]) && age(flight[i]) == 3 && flight[i].closed) begin
+        flight[i].wake = 1;
+        lock_read_closed++;
+      end
     end
+    if (closed_banks !== '0) fail($sformatf("banks %h closed with no lock met", closed_banks));
 
     // expected occupancy
     for (int s = 0; s < NumStages; s++) begin
@@ -696,6 +719,7 @@ module tb_sched
       entry.first   = head_sum[sel_tid].has_memop;
       entry.mwr     = 0;
       entry.dbg     = 0;
+      entry.closed  = 0;
       entry.summary = head_sum[sel_tid];
       flight.push_back(entry);
       issued[sel_tid]++;
@@ -712,6 +736,7 @@ module tb_sched
       entry.first   = 0;
       entry.mwr     = 1;
       entry.dbg     = 0;
+      entry.closed  = 0;
       entry.summary = write_of(flight[e3].summary);
       flight.push_back(entry);
       write_issues++;
@@ -725,6 +750,7 @@ module tb_sched
       entry.first   = 0;
       entry.mwr     = 0;
       entry.dbg     = 1;
+      entry.closed  = 0;
       entry.summary = debug_summary(dbg);
       flight.push_back(entry);
       dbg_ops++;
@@ -750,78 +776,113 @@ module tb_sched
   endtask
 
   // directed cases of the own turns in interleaved mode
-  // Threads 0 and 1 run short loops of plain and memop packets, and every
-  // packet is decided in the cycle after its W. The watched thread must issue
-  // in each of its turns in which it runs, shows a head and owes no write
-  // pass.
+  // Threads run short loops of plain and memop packets, and every packet is
+  // decided in the cycle after its W. The watched thread must issue in each
+  // of its turns in which it runs, shows a head and owes no write pass, and
+  // a memop head waits only in the first own turn after its write pass.
   //   0: line 3 of thread 0 rises every 60 to 80 cycles, no reservation
   //   1: the same with thread 0 reserved and a memop in its loop
   //   2: the same with thread 0 reserved and a memop in the loop of thread 1
   //   3: every packet of thread 1 parks on an L2 miss, memops in thread 0
-  //   4: thread 1 is retried on the lock of thread 0, whose next first pass
-  //      must wait for its replay
+  //   4: thread 1 is retried on the lock of thread 0, whose next lock-read
+  //      is closed until the replay of thread 1
+  //   5: thread 0 loads a word of bank 5 and is retried on the memop lock of
+  //      thread 1, and thread 2 runs a memop to bank 2 and loads of banks 0
+  //      and 1
+  //   6: threads 0 and 1 run memops to two words of bank 5, and each closes
+  //      the other's lock-read in turn
   localparam int unsigned TurnCycles = 2000;
-  localparam int unsigned TurnCases = 5;
+  localparam int unsigned TurnCases = 7;
 
   int turn_lost    [TurnCases];
   int turn_checked [TurnCases];
   int turn_entries [TurnCases];
   int turn_parks   [TurnCases];
-  int unlock_held;
+  int turn_closed  [TurnCases];
+  int turn_memops  [TurnCases][3];
   int early_held;
+  int after_write_skips;
+  int closed_foreign;
 
   task automatic turn_reset();
-    rst_n      = 1'b0;
-    head_valid = '0;
-    head_sum   = '0;
-    vec_sum    = '0;
-    vec_ready  = 1'b0;
-    redirect   = '0;
-    wdec       = '0;
-    wake       = '0;
-    irq_req    = '0;
-    irq_next   = '0;
-    irq_ie     = '0;
-    dmem_req   = '0;
-    dbg        = '0;
-    run_ctl    = '0;
-    sched_cfg  = '0;
+    rst_n       = 1'b0;
+    head_valid  = '0;
+    head_sum    = '0;
+    vec_sum     = '0;
+    vec_ready   = 1'b0;
+    redirect    = '0;
+    wdec        = '0;
+    wake        = '0;
+    irq_req     = '0;
+    irq_next    = '0;
+    irq_ie      = '0;
+    dmem_req    = '0;
+    lock_closed = '0;
+    dbg         = '0;
+    run_ctl     = '0;
+    sched_cfg   = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
 
+  // TCM word of a directed request
+  function automatic logic [31:0] turn_addr(int kind, int t, int pos, bit memop);
+    if (kind == 6) return t == 0 ? 32'h4028 : 32'h4068;
+    if (kind == 5) begin
+      case (t)
+        0:       return 32'h4068;
+        1:       return 32'h4028;
+        default: return memop ? 32'h4010 : pos == 1 ? 32'h4040 : 32'h4048;
+      endcase
+    end
+    if (t == 0) return memop ? 32'h4000 : 32'h4008;
+    return kind == 4 ? 32'h4040 : 32'h4410;
+  endfunction
+
   task automatic turn_case(int kind);
-    int   watched;
-    bit   loop_memop [2][3];
-    int   loop_len   [2];
-    int   pos        [2];
-    int   grant_kind [8];
-    tid_t grant_tid  [8];
-    bit   w_valid;
-    tid_t w_tid;
-    int   rise_at;
-    int   wake_at;
-    int   fetch_at;
-    int   woken_from;
-    bit   replaying;
-    bit   entry_vec;
-    bit   unlock_retry;
-    int   unlock_wake_at;
-    bit   line;
-    bit   line_q;
-    bit   line_qq;
-    int   ie_at;
-    int   rise_after;
+    int         threads;
+    int         watched;
+    bit         loop_memop [3][3];
+    int         loop_len   [3];
+    int         pos        [3];
+    int         grant_kind [8];
+    tid_t       grant_tid  [8];
+    int         grant_pos  [8];
+    bit         grant_retry[8];
+    bit         grant_closed[8];
+    bank_mask_t grant_banks[8];
+    bit         w_valid;
+    tid_t       w_tid;
+    int         rise_at;
+    int         wake_at    [3];
+    int         fetch_at   [3];
+    int         woken_from [3];
+    int         lock_at    [NumBanks];
+    tid_t       lock_owner [NumBanks];
+    bank_mask_t closed_e2;
+    bank_mask_t met_banks  [3];
+    bit         read_valid [4];
+    tid_t       read_tid   [4];
+    logic [2:0] read_bank  [4];
+    bit         replaying;
+    bit         entry_vec;
+    bit         after_write_due;
+    bit         line;
+    bit         line_q;
+    bit         line_qq;
+    int         ie_at;
+    int         rise_after;
 
     turn_reset();
-    watched = kind == 3 || kind == 4 ? 0 : 1;
+    threads = kind == 5 ? 3 : 2;
+    watched = kind == 5 ? 2 : kind >= 3 ? 0 : 1;
     sched_cfg = '0;
     if (kind == 1 || kind == 2) begin
       sched_cfg.resv_en  = 1'b1;
       sched_cfg.resv_tid = '0;
     end
-    loop_len = '{3, 3};
-    loop_memop = '{'{0, 0, 0}, '{0, 0, 0}};
+    loop_len = '{3, 3, 3};
+    loop_memop = '{'{0, 0, 0}, '{0, 0, 0}, '{0, 0, 0}};
     case (kind)
       1: loop_memop[0][1] = 1;
       2: loop_memop[1][0] = 1;
@@ -829,42 +890,63 @@ module tb_sched
         loop_memop[0][0] = 1;
         loop_len[1] = 1;
       end
+      5: begin
+        loop_len[0] = 1;
+        loop_len[1] = 1;
+        loop_memop[1][0] = 1;
+        loop_memop[2][0] = 1;
+      end
+      6: begin
+        loop_len[0] = 1;
+        loop_len[1] = 1;
+        loop_memop[0][0] = 1;
+        loop_memop[1][0] = 1;
+      end
       default: ;
     endcase
-    pos        = '{0, 0};
-    grant_kind = '{default: 0};
-    grant_tid  = '{default: '0};
-    w_valid    = 0;
-    w_tid      = '0;
-    rise_at    = kind <= 2 ? 50 + $urandom_range(3) : -1;
-    wake_at    = -1;
-    fetch_at   = -1;
-    woken_from = -1;
-    replaying  = 0;
-    entry_vec  = 0;
-    unlock_retry   = 0;
-    unlock_wake_at = -1;
-    line           = 0;
-    line_q         = 0;
-    line_qq        = 0;
-    ie_at          = 0;
-    rise_after     = -1;
+    pos             = '{0, 0, 0};
+    grant_kind      = '{default: 0};
+    grant_tid       = '{default: '0};
+    grant_pos       = '{default: 0};
+    grant_retry     = '{default: 0};
+    grant_closed    = '{default: 0};
+    grant_banks     = '{default: '0};
+    w_valid         = 0;
+    w_tid           = '0;
+    rise_at         = kind <= 2 ? 50 + $urandom_range(3) : -1;
+    wake_at         = '{-1, -1, -1};
+    fetch_at        = '{-1, -1, -1};
+    woken_from      = '{-1, -1, -1};
+    lock_at         = '{default: -1};
+    lock_owner      = '{default: '0};
+    closed_e2       = '0;
+    met_banks       = '{default: '0};
+    read_valid      = '{default: 0};
+    read_tid        = '{default: '0};
+    read_bank       = '{default: '0};
+    replaying       = 0;
+    entry_vec       = 0;
+    after_write_due = 0;
+    line            = 0;
+    line_q          = 0;
+    line_qq         = 0;
+    ie_at           = 0;
+    rise_after      = -1;
 
     for (int n = 0; n < TurnCycles; n++) begin
-      int slot;
-      int kind_w;
+      int   slot;
+      int   kind_w;
       tid_t turn_now;
 
       // inputs
       run_ctl = '0;
-      if (n == 0) run_ctl.start[1:0] = 2'b11;
-      for (int t = 0; t < 2; t++) begin
-        head_valid[t]         = 1'b1;
+      if (n == 0) run_ctl.start = MaxThreads'((1 << threads) - 1);
+      for (int t = 0; t < 3; t++) begin
+        head_valid[t]         = t < threads && !(fetch_at[t] >= 0 && n < fetch_at[t]);
         head_sum[t]           = '0;
         head_sum[t].has_mem   = loop_memop[t][pos[t]];
         head_sum[t].has_memop = loop_memop[t][pos[t]];
       end
-      if (fetch_at >= 0 && n < fetch_at) head_valid[1] = 1'b0;
       vec_ready = sched_cfg.resv_en;
       // In case 1 every other line rises just before an own turn of a memop
       // first pass, which the reserved thread must then hold.
@@ -877,12 +959,16 @@ module tb_sched
       irq_req[0]      = '{valid: line_qq, line: 5'd3};
       irq_ie[0]       = kind <= 2 && n >= ie_at;
       wake = '0;
-      if (n == wake_at || n == unlock_wake_at) begin
-        wake[1]    = 1'b1;
-        woken_from = n + 1;
+      for (int t = 0; t < 3; t++) begin
+        if (n == wake_at[t]) begin
+          wake[t]       = 1'b1;
+          woken_from[t] = n + 1;
+        end
       end
 
       // decision on the packet that left W in the last cycle
+      // A packet retried on a lock or with its lock-read closed parks, and
+      // its thread's head goes back to it.
       wdec   = '0;
       slot   = (n + 2) % 8;
       kind_w = grant_kind[slot];
@@ -907,44 +993,68 @@ module tb_sched
             rise_after = rise_at;
             rise_at    = -1;
           end
-        end else if ((kind == 3 || kind == 4) && kind_w == 1 && w_tid == tid_t'(1) && !replaying &&
-                     (kind == 3 || unlock_retry)) begin
+        end else if (kind == 3 && kind_w == 1 && w_tid == tid_t'(1) && !replaying) begin
           wdec.commit = 1'b0;
           wdec.park   = 1'b1;
           replaying   = 1;
           turn_parks[kind]++;
-          if (kind == 3) begin
-            wake_at  = n + 10 + $urandom_range(30);
-            fetch_at = wake_at + 6;
-          end else begin
-            fetch_at = unlock_wake_at + 12;
-          end
-        end else if (kind_w == 1 && w_tid == tid_t'(1)) begin
-          replaying    = 0;
-          unlock_retry = 0;
+          wake_at[1]  = n + 10 + $urandom_range(30);
+          fetch_at[1] = wake_at[1] + 6;
+        end else if (kind == 3 && kind_w == 1 && w_tid == tid_t'(1)) begin
+          replaying = 0;
+        end else if (kind_w == 1 && (grant_retry[slot] || grant_closed[slot])) begin
+          wdec.commit = 1'b0;
+          wdec.park   = 1'b1;
+          pos[w_tid]  = grant_pos[slot];
+          if (grant_retry[slot]) turn_parks[kind]++;
+        end else if (kind_w == 1 && loop_memop[w_tid][grant_pos[slot]]) begin
+          turn_memops[kind][w_tid]++;
         end
       end
 
-      // Data requests of the packet in E2. The memops of thread 0 lock bank 0,
-      // thread 1 reads bank 0 in case 4, the L2 in case 3 and bank 2 otherwise.
-      dmem_req = '0;
+      // Data requests of the packet in E2, answered by a model of the TCM
+      // locks. A lock-read to a bank that its E1 stage showed closed is not
+      // sent, as eel_du would do.
+      dmem_req    = '0;
+      lock_closed = '0;
       if (u_dut.valid_q[StE2] &&
           !(wdec.valid && !wdec.commit && wdec.tid == u_dut.tid_q[StE2])) begin
-        tid_t t_e2;
-        t_e2                 = u_dut.tid_q[StE2];
+        tid_t        t_e2;
+        int          s_e2;
+        logic [31:0] addr;
+        logic [2:0]  bank;
+
+        t_e2 = u_dut.tid_q[StE2];
+        s_e2 = (n + 5) % 8;
+        addr = turn_addr(kind, int'(t_e2), grant_pos[s_e2],
+                         u_dut.first_q[StE2] || u_dut.mwr_q[StE2]);
+        if (kind == 3 && t_e2 == tid_t'(1)) addr = 32'h1000_0000 + 32'(64 * n);
+        bank                 = addr[5:3];
         dmem_req[0].valid    = 1'b1;
         dmem_req[0].tid      = t_e2;
         dmem_req[0].size     = SZ_W;
-        dmem_req[0].addr     = t_e2 == '0 ? 32'h4008 : kind == 4 ? 32'h4040 :
-                               kind == 3 ? 32'h1000_0000 + 32'(64 * n) : 32'h4410;
-        if (u_dut.first_q[StE2]) begin
-          dmem_req[0].lock = 1'b1;
-          dmem_req[0].addr = 32'h4000;
-        end
+        dmem_req[0].addr     = addr;
         if (u_dut.mwr_q[StE2]) begin
           dmem_req[0].we     = 1'b1;
           dmem_req[0].unlock = 1'b1;
-          dmem_req[0].addr   = 32'h4000;
+          lock_at[bank]      = -1;
+        end else if (u_dut.first_q[StE2] && closed_e2[bank]) begin
+          dmem_req[0]        = '0;
+          lock_closed[0]     = 1'b1;
+          grant_closed[s_e2] = 1;
+          turn_closed[kind]++;
+        end else if (kind >= 4 && addr[31:18] == '0 && lock_at[bank] >= 0 &&
+                     lock_owner[bank] != t_e2 && n - lock_at[bank] <= 3) begin
+          grant_retry[s_e2] = 1;
+          wake_at[t_e2]     = lock_at[bank] + 5;
+          fetch_at[t_e2]    = wake_at[t_e2] + 12;
+        end
+        if (u_dut.first_q[StE2] && !lock_closed[0]) begin
+          dmem_req[0].lock = 1'b1;
+          if (!grant_retry[s_e2]) begin
+            lock_at[bank]    = n;
+            lock_owner[bank] = t_e2;
+          end
         end
       end
 
@@ -958,15 +1068,26 @@ module tb_sched
         early_held++;
       end
 
+      // closed banks of the first pass in E1
+      if (!(u_dut.valid_q[StE1] && u_dut.first_q[StE1])) begin
+        if (closed_banks !== '0) begin
+          fail($sformatf("directed case %0d banks closed without a first pass", kind));
+        end
+      end else begin
+        if (closed_banks !== grant_banks[(n + 6) % 8]) begin
+          fail($sformatf("directed case %0d closed banks %h, expected %h", kind, closed_banks,
+                         grant_banks[(n + 6) % 8]));
+        end
+        if (kind == 5 && u_dut.tid_q[StE1] == tid_t'(2) && closed_banks != '0) closed_foreign++;
+      end
+
       // own turns of the watched thread
       if (turn_now == tid_t'(watched) && state[watched] == TS_RUNNING && head_valid[watched] &&
           !(grant.write && grant.tid == tid_t'(watched)) && n > 8) begin
-        bit unlock_hold;
-        unlock_hold = kind == 4 && head_sum[watched].has_memop && woken_from >= 0;
         turn_checked[kind]++;
-        if (unlock_hold) begin
-          if (grant.head[watched]) fail("memop first pass issued past a thread retried on its lock");
-          unlock_held++;
+        if (after_write_due && head_sum[watched].has_memop) begin
+          if (grant.head[watched]) fail("memop first pass issued right after its write pass");
+          after_write_skips++;
         end else if (!grant.head[watched]) begin
           turn_lost[kind]++;
           if (turn_lost[kind] <= 5) begin
@@ -974,40 +1095,87 @@ module tb_sched
           end
         end
       end
+      if (turn_now == tid_t'(watched)) after_write_due = grant.write && grant.tid == tid_t'(watched);
 
       // bookkeeping of the grants
       slot = n % 8;
-      grant_kind[slot] = 0;
-      grant_tid[slot]  = grant.tid;
+      grant_kind[slot]   = 0;
+      grant_tid[slot]    = grant.tid;
+      grant_pos[slot]    = pos[grant.tid];
+      grant_retry[slot]  = 0;
+      grant_closed[slot] = 0;
+      grant_banks[slot]  = '0;
+      if (!sched_cfg.dynamic && !(sched_cfg.resv_en && sched_cfg.resv_tid == grant.tid)) begin
+        for (int u = 0; u < 3; u++) begin
+          if (tid_t'(u) != grant.tid && woken_from[u] >= 0 && n >= woken_from[u]) begin
+            grant_banks[slot] |= met_banks[u];
+          end
+        end
+      end
       if (grant.head != '0) grant_kind[slot] = 1;
       if (grant.vec) grant_kind[slot] = 2;
       if (grant.irq) grant_kind[slot] = 3;
       if (grant.write) grant_kind[slot] = 4;
       if (grant.irq) entry_vec = 0;
       if (grant.vec) entry_vec = 1;
-      for (int t = 0; t < 2; t++) begin
-        if (grant.head[t]) pos[t] = (pos[t] + 1) % loop_len[t];
+      for (int t = 0; t < 3; t++) begin
+        if (grant.head[t]) begin
+          pos[t]        = (pos[t] + 1) % loop_len[t];
+          woken_from[t] = -1;
+        end
       end
-      if (grant.head[1]) woken_from = -1;
-      // a packet of thread 1 whose E2 falls in the lock of thread 0 is retried on it
-      if (kind == 4 && grant.write && grant.tid == '0 && grant_kind[(n + 5) % 8] == 1 &&
-          grant_tid[(n + 5) % 8] == tid_t'(1)) begin
-        unlock_retry   = 1;
-        unlock_wake_at = n + 4;
+      // banks on which the requests of this cycle met another thread's lock
+      // A closed lock-read clears them and takes a wake at once.
+      read_valid[n % 4] = 0;
+      if (lock_closed != '0) begin
+        met_banks[u_dut.tid_q[StE2]]  = '0;
+        woken_from[u_dut.tid_q[StE2]] = n + 1;
+      end else if (dmem_req[0].valid) begin
+        tid_t       t_req;
+        logic [2:0] bank;
+        bit         met;
+
+        t_req = dmem_req[0].tid;
+        bank  = dmem_req[0].addr[5:3];
+        met   = 0;
+        for (int k = 1; k <= 3; k++) begin
+          int e;
+          e = (n + 4 - k) % 4;
+          if (read_valid[e] && read_tid[e] != t_req && read_bank[e] == bank) met = 1;
+        end
+        met_banks[t_req] = met && dmem_req[0].addr[31:18] == '0 ? bank_mask_t'(1) << bank : '0;
+        if (dmem_req[0].lock) begin
+          read_valid[n % 4] = 1;
+          read_tid[n % 4]   = t_req;
+          read_bank[n % 4]  = bank;
+        end
       end
-      w_valid = pipe[StW].valid;
-      w_tid   = pipe[StW].tid;
-      line_qq = line_q;
-      line_q  = line;
+
+      closed_e2 = closed_banks;
+      w_valid   = pipe[StW].valid;
+      w_tid     = pipe[StW].tid;
+      line_qq   = line_q;
+      line_q    = line;
       @(negedge clk);
     end
-    $display("directed case %0d: own turns %0d lost %0d, entries %0d, parks %0d", kind,
-             turn_checked[kind], turn_lost[kind], turn_entries[kind], turn_parks[kind]);
+    $display("directed case %0d: own turns %0d lost %0d, entries %0d, parks %0d, closed %0d", kind,
+             turn_checked[kind], turn_lost[kind], turn_entries[kind], turn_parks[kind],
+             turn_closed[kind]);
     if (turn_lost[kind] != 0) fail($sformatf("directed case %0d lost own turns", kind));
     if (kind <= 2 && turn_entries[kind] < 20) begin
       fail($sformatf("directed case %0d too few entries", kind));
     end
     if (kind >= 3 && turn_parks[kind] < 20) fail($sformatf("directed case %0d too few parks", kind));
+    if (kind >= 4 && turn_closed[kind] < 10) begin
+      fail($sformatf("directed case %0d too few closed lock-reads", kind));
+    end
+    for (int t = 0; t < 3; t++) begin
+      if ((loop_memop[t][0] || loop_memop[t][1] || loop_memop[t][2]) &&
+          turn_memops[kind][t] < 20) begin
+        fail($sformatf("directed case %0d: thread %0d committed %0d memops", kind, t,
+                       turn_memops[kind][t]));
+      end
+    end
   endtask
 
   task automatic set_phase(int phase);
@@ -1021,6 +1189,7 @@ module tb_sched
     cfg_pct      = 0;
     dbg_pct      = 2;
     memop_pct    = (phase % 2 == 0) ? 5 : 40;
+    closed_pct   = 20;
     case (phase % 6)
       0: begin
         sched_cfg = '0;
@@ -1069,11 +1238,18 @@ module tb_sched
     process::self().srandom(seed);
 
     cycle = 0;
-    for (int k = 0; k < TurnCases; k++) turn_case(k);
-    $display("directed cases: first passes held for an unlock %0d, before a request %0d",
-             unlock_held, early_held);
-    if (unlock_held == 0) fail("directed case 4 never held a first pass for an unlock");
+    // case 5 needs a third thread
+    for (int k = 0; k < TurnCases; k++) begin
+      if (k != 5 || NUM_THREADS > 2) turn_case(k);
+    end
+    $display("directed cases: first passes held before a request %0d, after a write pass %0d,",
+             early_held, after_write_skips);
+    $display("  issued with another thread's banks closed %0d", closed_foreign);
     if (early_held == 0) fail("directed case 1 never held a first pass before a request");
+    if (after_write_skips == 0) fail("directed case 4 never replayed a closed lock-read");
+    if (NUM_THREADS > 2 && closed_foreign == 0) begin
+      fail("directed case 5 never issued a first pass past another thread's closed bank");
+    end
 
     rst_n      = 1'b0;
     head_valid = '0;
@@ -1086,6 +1262,7 @@ module tb_sched
     irq_next   = '0;
     irq_ie     = '0;
     dmem_req   = '0;
+    lock_closed = '0;
     dbg        = '0;
     vec_ready  = 1'b0;
     run_ctl    = '0;
@@ -1093,8 +1270,8 @@ module tb_sched
     cycle      = 0;
     turn       = '0;
     last_steal = '0;
-    errors     = 0;
     lock_read_gated       = 0;
+    lock_read_closed      = 0;
     decision_cycle_issues = 0;
     dbg_sent              = 0;
     dbg_done              = 0;
@@ -1132,12 +1309,14 @@ module tb_sched
              memop_holds, early_wake_holds, after_write_holds);
     $display("  write micro-ops %0d, removed %0d, kept through a redirect %0d", write_issues,
              write_removed, write_redirected);
-    $display("  lock-reads removed in E2 %0d, issues removed in R after their decision cycle %0d",
-             lock_read_gated, decision_cycle_issues);
+    $display("  lock-reads removed in E2 %0d, closed in E2 %0d", lock_read_gated,
+             lock_read_closed);
+    $display("  issues removed in R after their decision cycle %0d", decision_cycle_issues);
     $display("  debug micro-ops %0d, kept through a redirect %0d", dbg_ops, dbg_redirected);
     if (dbg_ops == 0 || dbg_redirected == 0) fail("debug coverage goal missed");
     if (write_issues == 0 || write_removed == 0 || after_write_holds == 0 ||
-        early_wake_holds == 0 || lock_read_gated == 0 || decision_cycle_issues == 0) begin
+        early_wake_holds == 0 || lock_read_gated == 0 || lock_read_closed == 0 ||
+        decision_cycle_issues == 0) begin
       fail("memop coverage goal missed");
     end
     $display("  reserved thread: ready cycles %0d issues %0d longest interval %0d", resv_eligible,

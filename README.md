@@ -47,7 +47,7 @@ thread's interrupt-vector packet or a micro-op into its R register.
 |---|---|---|
 | Packets of one to four words, duplex subinstructions, right-aligned slot rule, every illegal-packet rule (a predicate writer conditional on a `.new` predicate included) | `eel_fetch` | `duplex`, `illegal`, `c_base_dest_illegal`, `c_new_chain_illegal`, `c_implicit_write_illegal`, random programs |
 | Per-thread queues of pre-decoded packets with retry and error handling, the S select and R register behind the grant of `eel_sched`, opcode decode in R, loop back-edge prediction, loop-0 buffer, loop start lines, fair fetch and decode arbitration | `eel_fetch` | `hwloop`, `loop_threads`, `c_loop_lines`, `fetch_error`; line refetches in the fetch unit tests `loop`, `longloop` and `looperr`; fairness by the assertions `FeFetchFair` and `FeDecodeFair` in every run (`m_fetch_fair` only reports the waits) |
-| Interleaved and dynamic issue, reservation, scoreboard, park and wake on the registered W decision, memop starvation hold | `eel_sched` | every case in both modes, `m_dyn_chain`, `m_resv`, `c_resv_loop_reg`, `c_mode_switch_park`, `c_memop_behind_fault`, `c_memop_two_loops`, `c_grant_redirect`, `c_grant_mode_switch`, `t_turn_entry`, `t_turn_resv_next`, `t_turn_resv_hold`, `t_turn_memop_starve` |
+| Interleaved and dynamic issue, reservation, scoreboard, park and wake on the registered W decision, memop starvation hold of dynamic mode, banks closed to the lock-read of a memop first pass in interleaved mode | `eel_sched` | every case in both modes, `m_dyn_chain`, `m_resv`, `c_resv_loop_reg`, `c_mode_switch_park`, `c_memop_behind_fault`, `c_memop_two_loops`, `c_grant_redirect`, `c_grant_mode_switch`, `t_turn_entry`, `t_turn_resv_next`, `t_turn_resv_hold`, `t_turn_memop_starve`, `t_turn_memop_bank` |
 | 4 x 32 x 32-bit registers with pairs, P0 to P3, M0, M1, CS0, CS1, USR, HIST, bypass and atomic commit | `eel_regfile` | every case |
 | ALU32 in every slot; SIMD, multiplies, dot product, sliding-window FIR, complex multiply, LMS multiply-accumulate, SAD, ACS with HIST in X0 and X1 | `eel_xu`, `eel_alu32` | `alu32`, `xu`, `c_acs_x0`, the six kernels `k_*` |
 | Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*`, `c_fault_entry_clear`, `c_replay_other_thread` |
