@@ -464,9 +464,12 @@ last ten cycles. Other threads fetch the vector after the entry.
 A line that drops before its entry is made is owed no entry. The entry is made
 in W, by the entry micro-op or by a packet that would park, so a short pulse
 can be missed. A line that drops after the micro-op was sent is still taken
-unless an older packet faults or parks, and so is a line of the reserved
-thread whose coming request held the thread's memop first pass for the
-entry (Scheduling in the microarchitecture). The same holds when the line is
+unless an older packet faults or parks. A request of the reserved thread
+that held the thread's memop first pass for its entry is kept in the same way
+until its micro-op is sent, unless the thread is halted or stepped or the
+reservation changes first (Scheduling in the microarchitecture). If the
+thread has another request by then, that request's line is taken. The same
+holds when the line is
 disabled or moved to another thread, so a line moved while it is pending can
 be taken by both threads.
 When a line is dropped in this way, the bound holds from the rise of the line

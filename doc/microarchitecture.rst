@@ -942,8 +942,14 @@ The rules below were each found necessary by the protocol model
 * The reserved thread is exempt, so its memops can starve other threads that
   use the same bank.
 
-With these rules a non-reserved thread meets the lock of another thread's new
-first pass at most once before one of its attempts finds the bank free.
+With these rules, and at most two non-reserved threads using a bank, a thread
+meets the lock of another thread's new first pass at most once before one of
+its attempts finds the bank free. With three such threads the protocol model
+finds two orders that meet such a lock twice. In one, a first pass issues
+before the wake of the lock that another thread met is recorded, which the
+hold of dynamic mode does not see either. In the other, a thread whose replay
+was closed has no banks when a third thread's new first pass issues. The
+model finds no deadlock and no livelock with three threads.
 
 Interrupts and debug access
 ---------------------------
