@@ -565,9 +565,44 @@ def keep_table(tables, design, path):
         return {name: pair for port, pairs in delays.items()
                 for name, pair in zip(pin_names(instance, port, len(pairs)), pairs)}
 
+    # delays of the earlier table by pin, so that a new port across from a
+    # kept one can take the rest of the cycle
+    old_pins = {}
     for unit, instance in INSTANCES:
         if unit not in old_units:
             fail(f"{path} has no budgets for {unit}")
+        fields = dict(zip(*[iter(tcl_list(old_units[unit]))] * 2))
+        entries = dict(zip(*[iter(tcl_list(fields["delays"]))] * 2))
+        for port, pairs in tables[unit]["delays"].items():
+            if port not in entries:
+                continue
+            value = tcl_list(entries[port])
+            if value[0] == "bits":
+                old_pairs = [tuple(int(v) for v in tcl_list(pair)) for pair in tcl_list(value[1])]
+            else:
+                old_pairs = [tuple(int(v) for v in value)] * len(pairs)
+            if len(old_pairs) == len(pairs):
+                old_pins.update(zip(pin_names(instance, port, len(pairs)), old_pairs))
+
+    budgeted = {instance for _, instance in INSTANCES if instance not in NESTED}
+    drivers = {}
+    for pin, (owner, _, _, kind, net) in design.pins.items():
+        if kind == "output" and owner in budgeted:
+            drivers.setdefault(net.driver, []).append(pin)
+
+    def kept_peer(pin):
+        owner, _, _, kind, net = design.pins[pin]
+        if owner not in budgeted or net.core_input or net.core_output or net.timing is None:
+            return None
+        if kind == "output":
+            peers = [receiver for receiver_owner, receiver in net.receivers
+                     if receiver_owner in budgeted]
+        else:
+            peers = drivers.get(net.driver, [])
+        kept_pairs = {old_pins[peer] for peer in peers if peer in old_pins}
+        return kept_pairs.pop() if len(kept_pairs) == 1 else None
+
+    for unit, instance in INSTANCES:
         fields = dict(zip(*[iter(tcl_list(old_units[unit]))] * 2))
         table = tables[unit]
         old_constant = set()
@@ -594,6 +629,17 @@ def keep_table(tables, design, path):
                      else f"{instance}/{port}[{bit}]" for bit in range(len(pairs))]
             table["delays"][port] = [pairs[bit] if names[bit] in changed else old_pairs[bit]
                                      for bit in range(len(pairs))]
+
+        # A new port whose other side kept its delay takes the rest of the cycle.
+        for port, pairs in table["delays"].items():
+            if port in entries:
+                continue
+            names = pin_names(instance, port, len(pairs))
+            for bit, name in enumerate(names):
+                peer = kept_peer(name) if name in design.pins else None
+                if peer is not None:
+                    pairs[bit] = (round(design.clock.usable) - peer[0],
+                                  round(design.clock.hold) - peer[1])
 
         limits = []
         for item in tcl_list(fields["limits"]):
