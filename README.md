@@ -47,12 +47,12 @@ thread's interrupt-vector packet or a micro-op into its R register.
 |---|---|---|
 | Packets of one to four words, duplex subinstructions, right-aligned slot rule, every illegal-packet rule (a predicate writer conditional on a `.new` predicate included) | `eel_fetch` | `duplex`, `illegal`, `c_base_dest_illegal`, `c_new_chain_illegal`, `c_implicit_write_illegal`, random programs |
 | Per-thread queues of pre-decoded packets with retry and error handling, the S select and R register behind the grant of `eel_sched`, opcode decode in R, loop back-edge prediction, loop-0 buffer, loop start lines, fair fetch and decode arbitration | `eel_fetch` | `hwloop`, `loop_threads`, `c_loop_lines`, `fetch_error`; line refetches in the fetch unit tests `loop`, `longloop` and `looperr`; fairness by the assertions `FeFetchFair` and `FeDecodeFair` in every run (`m_fetch_fair` only reports the waits) |
-| Interleaved and dynamic issue, reservation, scoreboard, park and wake on the registered W decision, memop starvation hold of dynamic mode, banks closed to the lock-read of a memop first pass in interleaved mode | `eel_sched` | every case in both modes, `m_dyn_chain`, `m_resv`, `c_resv_loop_reg`, `c_mode_switch_park`, `c_memop_behind_fault`, `c_memop_two_loops`, `c_grant_redirect`, `c_grant_mode_switch`, `t_turn_entry`, `t_turn_resv_next`, `t_turn_resv_hold`, `t_turn_memop_starve`, `t_turn_memop_bank` |
+| Interleaved and dynamic issue, reservation, scoreboard, park and wake on the registered W decision, memop starvation hold of dynamic mode, banks closed to the lock-read of a memop first pass in interleaved mode | `eel_sched` | every case in both modes, `m_dyn_chain`, `m_resv`, `c_resv_loop_reg`, `c_mode_switch_park`, `c_memop_behind_fault`, `c_memop_two_loops`, `c_grant_redirect`, `c_grant_mode_switch`, `t_turn_entry`, `t_turn_resv_next`, `t_turn_resv_hold`, `t_turn_memop_starve`, `t_turn_memop_bank`, `t_turn_lock_meet`, `c_memop_closed_bank` |
 | 4 x 32 x 32-bit registers with pairs, P0 to P3, M0, M1, CS0, CS1, USR, HIST, bypass and atomic commit | `eel_regfile` | every case |
 | ALU32 in every slot; SIMD, multiplies, dot product, sliding-window FIR, complex multiply, LMS multiply-accumulate, SAD, ACS with HIST in X0 and X1 | `eel_xu`, `eel_alu32` | `alu32`, `xu`, `c_acs_x0`, the six kernels `k_*` |
-| Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*`, `c_fault_entry_clear`, `c_replay_other_thread` |
+| Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops, a lock-read closed for the bank of a woken thread | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*` (`c_memop_closed_bank` included), `c_fault_entry_clear`, `c_replay_other_thread` |
 | Conditions and one-level `.new` predicates, branches, compare-and-jump, two loop levels, precise exceptions, trap and rte, wait, commit trace (with `TRACE` set) | `eel_flow` | `pred_new`, `c_new_disabled_producer`, `c_pred_new_disabled`, `flow`, `c_loop_end_branch`, `trap`, `misalign`, `data_error`, `c_error_beats_retry` |
-| Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel`, `i_irq_wake_pulse`, `i_irq_dropped_line_park`, `i_irq_wait_line_drop`, `i_irq_wait_rise_held`, `i_irq_wait_rise_drop`, `i_irq_wait_rise_short` and `i_irq_wait_memop` included), `i_grant_vector_evb`, `i_grant_vector_axi`, `i_grant_vector_writepass`, `i_grant_vector_loop`, `i_grant_entry_memop`, `i_grant_vector_memop`, `i_irq_register_jump`, `i_irq_branch_parks`, `i_irq_park_sweep`, `i_irq_branch_doomed`, `i_irq_redirect_sweep`, `i_irq_redirect_spacing`, `a_irq_route`, `a_irq_route_busy` |
+| Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE, the reserved thread's request kept for the own turn that its entry hold took | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel`, `i_irq_wake_pulse`, `i_irq_dropped_line_park`, `i_irq_wait_line_drop`, `i_irq_wait_rise_held`, `i_irq_wait_rise_drop`, `i_irq_wait_rise_short` and `i_irq_wait_memop` included), `i_grant_vector_evb`, `i_grant_vector_axi`, `i_grant_vector_writepass`, `i_grant_vector_loop`, `i_grant_entry_memop`, `i_grant_vector_memop`, `i_irq_register_jump`, `i_irq_branch_parks`, `i_irq_park_sweep`, `i_irq_branch_doomed`, `i_irq_redirect_sweep`, `i_irq_redirect_spacing`, `a_irq_route`, `a_irq_route_busy`, `i_irq_pulse_sweep`, `i_irq_pulse_sweep_busy`, `i_irq_pulse_owed` |
 | AXI4-Lite control port: thread start, halt, resume, step, debug window, performance counters, one read and one write at a time | `eel_ctl` | `a_step`, `a_resume`, `a_debug_regs`, `a_debug_sched`, `a_grant_debug_memop`, `a_perf_clear`, `d_dbg_redir_halt`, `d_dbg_redir_step`, `d_dbg_redir_resv_irq`, `d_dbg_halt_access`, `d_dbg_halt_access_owed`, `d_dbg_halt_access_resv`, `d_dbg_resp_held`, `a_state_halt_pending`, the window accesses right behind a start or step in the `eel_ctl` unit testbench, halt and mode-change runs, second-transfer runs of the `a_` cases, error responses and every performance counter in every run |
 
 Every program of `dv/tests/cases` and every random program runs in
@@ -96,7 +96,7 @@ sources where that document gives earlier ones.
 | Proofs at two threads and reduced register counts of the reservation bound, the scoreboard and commit atomicity (*Requirements*, Verification and sign-off) | 5 of 5 proofs pass on the current sources (two threads, eight registers in the register file), the fifth proving that the interrupt request flag of `eel_ctl`, on which the reservation bound's one left-out turn depends, is the valid bit of the next cycle's request. Each of the nine planted faults makes its proof fail | `make formal`, `formal/run.sh --faults` (`doc/formal.rst`) |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (795 points), branches 99.9% (877 of 878; the saturation of a request age that only feeds the `IrqLatency` assertion), all 38 test-plan and 12 RTL cover points hit, on the current sources | `make coverage` (`doc/coverage.rst`) |
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed and row 9 proved equivalent with eqy, none waived, on the current sources | `make mutants` (`doc/mutants.rst`) |
-| Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 34 of 34 runs give their expected result on the current sources, the registered W decision, the reserved thread's interrupt entry, the entry holds of both modes and the memop hold of interleaved mode included | `make model` (`doc/models.rst`) |
+| Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 43 of 43 runs give their expected result on the current sources (981 s with two jobs), the registered W decision, the reserved thread's interrupt entry, the entry holds of both modes, the memop hold of dynamic mode and the lock-read closed in E1 of interleaved mode included. Two of the runs set three threads and show that the memop starvation bound fails there (Known issues) | `make model` (`doc/models.rst`) |
 | Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | On the current sources 120 new programs, three of each of the twenty shapes in two campaigns, 1038 runs in both modes with control tests, overlapping AXI transfers and resets in mid-traffic, none failed. The three programs that failed in the campaign before the own-turn rule of interleaved mode (13-cycle `IrqLatency` stops of two forms fixed since) pass all their runs, the failing ones included. No run differed from the ISS, hung or showed an X. The earlier campaigns (2760, 1600 and 133 programs) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=8300000 SOAK_SEEDS=60` and `make soak SOAK_FIRST=8400000 SOAK_SEEDS=60`, the reruns with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
 | CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 82.3 minutes on the current sources from a fresh clone with an empty HOME, on eight cores shared with three layout runs and gate-level simulations; 49 minutes on two cores on the sources before the last interrupt and debug changes | `.ci/run` |
 
@@ -127,6 +127,17 @@ unit, which the layout item below does not meet.
   other runs, after +41.4 ps of setup at WC after global routing. It needs
   the machine to itself for several hours. `eel_fetch` and `eel_regfile`
   are laid out at reduced sizes only.
+- The memop starvation bound of the specification, under which a thread
+  meets the lock of another thread's new first pass at most once before one
+  of its attempts finds the bank free, holds in the protocol model for two
+  non-reserved threads on a bank but not for three (`make model`,
+  `doc/models.rst`, Three threads). The model finds two orders in
+  interleaved mode. In one, a first pass issues before the wake of the lock
+  that another thread met is recorded, a gap that the hold of dynamic mode
+  shares. In the other, a thread whose replay was closed has no banks when a
+  third thread's new first pass issues. The model finds no deadlock or
+  livelock with three threads, so the wait stays finite. No RTL test
+  reproduces either order.
 - The RTL is not formatted with Verible. `verible-verilog-format --verify`
   with its default options (no flags file is kept) would change 17 of the
   28 files of `rtl/`, about 1400 lines, most of them in `eel_core.sv`,
