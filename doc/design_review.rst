@@ -416,16 +416,23 @@ run.
        passes for the reserved entry, and the hold of every memop first pass
        while another thread is woken each cost thread 1 or thread 0 an own
        turn, against the rule that only a thread's own state and the answers
-       to its own accesses may cost it one.
+       to its own accesses may cost it one. The same held for a thread that
+       shares no bank with two others that meet on a lock, and for the
+       reserved thread whose turn was held for a one-cycle pulse of its own
+       line that was then never taken.
      - high
      - In interleaved mode an entry micro-op takes only its own thread's
-       turn, and a memop first pass is held only for a woken thread whose
-       requests met a lock. The reserved thread holds its own memop first
+       turn, and no memop first pass is held in S for another thread. Its
+       lock-read is closed in E1 only when it touches a bank on which a
+       woken thread met a lock. The reserved thread holds its own memop first
        pass in the cycle before its request arrives, which keeps the 12-cycle
-       bound with the micro-op in its own turn. Dynamic mode keeps the use of
-       unused turns.
-     - ``t_turn_entry``, ``t_turn_resv_next``, ``t_turn_resv_hold`` and
-       ``t_turn_memop_starve`` (per-turn check ``turn_interval``), the
-       ``eel_sched`` unit cases for the four forms, the assertions
-       ``TurnOwnerIssues`` and ``EntryOwnTurn``, and ``IrqLatency`` in every
-       run.
+       bound with the micro-op in its own turn, and keeps that request until
+       its micro-op is sent. Dynamic mode keeps the use of unused turns and
+       the hold in S.
+     - ``t_turn_entry``, ``t_turn_resv_next``, ``t_turn_resv_hold``,
+       ``t_turn_memop_starve``, ``t_turn_memop_bank`` and
+       ``t_turn_lock_meet`` (per-turn check ``turn_interval``), the
+       ``i_irq_pulse_`` cases (``turn_interval`` and ``owed_entries``),
+       ``c_memop_closed_bank`` for the starvation bound, the ``eel_sched``
+       unit cases, the assertions ``TurnOwnerIssues``, ``EntryOwnTurn`` and
+       ``ResvHeldEntry``, and ``IrqLatency`` in every run.
