@@ -524,8 +524,8 @@ module eel_ctl
 
   // The park and commit inputs follow W by one cycle, so the multiply counts of the W
   // packet are held for one cycle to meet them.
-  // Issue events come late in the cycle from the thread select of eel_sched,
-  // so they are registered before they reach the counter adders.
+  // Issue events are registered once more before they reach the counter
+  // adders, which keeps the port-to-adder path short.
   logic issue_q;
   tid_t issue_tid_q;
   logic empty_turn_q;

@@ -522,10 +522,21 @@ module eel_sched
   assign write_slot = live[StE3] && first_q[StE3];
   assign write_tid = tid_q[StE3];
 
-  assign state_o          = state;
-  assign perf_issue_o     = issue;
-  assign perf_issue_tid_o = sel_tid;
-  assign perf_empty_o     = !issue && !write_slot;
+  assign state_o = state;
+
+  // performance events
+  // The select ends late in the cycle, so the events leave from flops.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_issue_o     <= 1'b0;
+      perf_issue_tid_o <= '0;
+      perf_empty_o     <= 1'b0;
+    end else begin
+      perf_issue_o     <= issue;
+      perf_issue_tid_o <= sel_tid;
+      perf_empty_o     <= !issue && !write_slot;
+    end
+  end
 
   // eel_flow claims the buffer only for a handler that runs ahead of its micro-op
   assign vec_issue_o.valid = issue && vec_early[sel_tid];

@@ -427,6 +427,11 @@ module tb_sched
   endtask
 
   // one cycle of the reference, checked against the outputs
+  // performance events of the last cycle
+  bit   perf_issue_due;
+  bit   perf_empty_due;
+  tid_t perf_tid_due;
+
   task automatic step_model();
     bit            ready        [MaxThreads];
     bit            ready_early  [MaxThreads];
@@ -591,10 +596,13 @@ module tb_sched
     if (grant.vec !== 1'b0 || grant.irq !== 1'b0) begin
       fail("vector or entry grant without an interrupt");
     end
-    if (perf_issue !== do_issue || perf_empty !== !(do_issue || write_issue) ||
-        (do_issue && perf_issue_tid !== sel_tid)) begin
+    if (perf_issue !== perf_issue_due || perf_empty !== perf_empty_due ||
+        (perf_issue_due && perf_issue_tid !== perf_tid_due)) begin
       fail("perf outputs");
     end
+    perf_issue_due = do_issue;
+    perf_empty_due = !(do_issue || write_issue);
+    perf_tid_due   = sel_tid;
     if (do_issue && sched_cfg.resv_en && sel_tid == sched_cfg.resv_tid && sel_tid != turn) begin
       fail("reserved thread issued outside its turn");
     end
@@ -1315,6 +1323,10 @@ module tb_sched
       head_gone[t]    = 0;
       issued[t]       = 0;
     end
+
+    perf_issue_due = 0;
+    perf_empty_due = 0;
+    perf_tid_due   = '0;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
