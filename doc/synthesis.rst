@@ -137,6 +137,14 @@ checked after a change of the sources or of the constraints:
    python3 syn/budget.py build/synth --write syn/budgets.tcl
    syn/synth.sh build/synth --check-budgets
 
+With ``--keep syn/budgets.tcl`` the generator keeps the delays and limits of
+the earlier table for every port bit whose constant state did not change, so
+that units already laid out keep their budgets. A new port whose other side
+kept its delay takes the rest of the cycle, so that the two still add up.
+The table of the current sources was written this way, and added only the
+ports of the closed banks and the kept request of ``eel_sched`` and
+``eel_du``.
+
 ``make synth`` writes what the generator needs: the timing of every unit port
 bit (``sta_boundary.tsv``) and the pass-through pairs of every unit instance
 (``pairs/``). For the pairs, ``syn/synth.sh`` links each unit alone from a
@@ -764,7 +772,7 @@ routing, and ``synth`` or ``floorplan`` to check the set-up of a unit.
      - 23371
    * - ``eel_du``
      - ``PORT`` = 0
-     - 7945
+     - 7913
    * - ``eel_fetch``
      - ``NUM_THREADS`` = 1
      - 35158 (in the full core at four threads 90198 in ``make synth`` of
@@ -772,7 +780,7 @@ routing, and ``synth`` or ``floorplan`` to check the set-up of a unit.
        changes, whose netlist had 275577 cells)
    * - ``eel_sched``, ``eel_flow``, ``eel_ctl``
      - ``NUM_THREADS`` = 4
-     - 3863, 20998, 6851
+     - 5008, 21118, 6851
    * - ``eel_fetch_issue``
      - None, always four threads
      - 3185
@@ -956,11 +964,16 @@ platform's libraries and is left as it is.
 Results
 ~~~~~~~
 
-Each unit of the table below was laid out on the current sources with the
-budget table of ``syn/budgets.tcl`` and the port delays and pass-through
-limits moved by ``syn/post_cts.tcl`` after the clock tree, on its own with
-``EEL_LAYOUT=1`` and the flow command of ``make pnr``, and checked with
-``syn/pnr_report.py``. The table gives the final report with extracted
+Each unit of the table below was laid out with the budget table of
+``syn/budgets.tcl`` and the port delays and pass-through limits moved by
+``syn/post_cts.tcl`` after the clock tree, on its own with ``EEL_LAYOUT=1``
+and the flow command of ``make pnr``, and checked with ``syn/pnr_report.py``.
+``eel_du`` and ``eel_sched`` were laid out on the current sources. The other
+units were laid out on earlier sources whose files of that unit are the same
+as now, apart from a comment in ``eel_ctl``. The package has since gained the
+bank mask type, which these units do not use, and their budgets have not
+changed, because ``syn/budget.py`` kept every delay and limit of a port whose
+constant state did not change and added those of the new ports only. The table gives the final report with extracted
 parasitics at each corner. A unit passes when every net is routed, the
 detailed router leaves no DRC violation, no slew, capacitance or fanout limit
 is violated, setup and hold slack are not negative at WC and BC, and the
@@ -978,17 +991,17 @@ corner timing agrees with the flow's final report.
      - Result
    * - ``eel_du``
      - WC
-     - 9245
-     - 1064.7
-     - +131.3
-     - +33.1
+     - 9265
+     - 1064.1
+     - +104.0
+     - +37.5
      - Pass
    * - ``eel_du``
      - BC
-     - 9245
-     - 1064.7
-     - +245.1
-     - +5.3
+     - 9265
+     - 1064.1
+     - +220.1
+     - +3.9
      - Pass
    * - ``eel_xu``
      - WC
@@ -1045,6 +1058,34 @@ corner timing agrees with the flow's final report.
      - 491.1
      - +186.7
      - +38.7
+     - Pass
+   * - ``eel_flow``
+     - WC
+     - 26173
+     - 2993.8
+     - +87.1
+     - +22.8
+     - Pass
+   * - ``eel_flow``
+     - BC
+     - 26173
+     - 2993.8
+     - +300.2
+     - +6.7
+     - Pass
+   * - ``eel_fetch`` (one thread)
+     - WC
+     - 40264
+     - 4551.6
+     - +40.5
+     - +38.8
+     - Pass
+   * - ``eel_fetch`` (one thread)
+     - BC
+     - 40264
+     - 4551.6
+     - +310.0
+     - +6.1
      - Pass
 
 The worst setup path of ``eel_bypass`` is the pass-through limit from
