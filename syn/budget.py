@@ -641,15 +641,32 @@ def keep_table(tables, design, path):
                     pairs[bit] = (round(design.clock.usable) - peer[0],
                                   round(design.clock.hold) - peer[1])
 
+        # A kept limit keeps only the pairs between which a path still runs:
+        # a limit that names no path constrains nothing and fails the check.
+        recorded = {(source, target) for source, targets in design.pairs.get(instance, {}).items()
+                    for target, _, _ in targets}
         limits = []
+        narrowed = {}
         for item in tcl_list(fields["limits"]):
             late, early, sources, targets = tcl_list(item)
             sources = spec_dict(sources)
             targets = spec_dict(targets)
-            pins = set(spec_bits(instance, spec_text(sources))) | \
-                set(spec_bits(instance, spec_text(targets)))
-            if not pins & changed:
+            source_bits = spec_bits(instance, spec_text(sources))
+            target_bits = spec_bits(instance, spec_text(targets))
+            if (set(source_bits) | set(target_bits)) & changed:
+                continue
+            pairs = [(source, target) for source in source_bits for target in target_bits]
+            live = [pair for pair in pairs if pair in recorded]
+            if len(live) == len(pairs):
                 limits.append((int(late), int(early), sources, targets))
+                continue
+            for source, target in live:
+                narrowed.setdefault((int(late), int(early), target), []).append(source)
+        regrouped = {}
+        for (late, early, target), sources in narrowed.items():
+            regrouped.setdefault((late, early, tuple(sorted(sources))), []).append(target)
+        for (late, early, sources), targets in regrouped.items():
+            limits.append((late, early, bit_spec(instance, sources), bit_spec(instance, targets)))
         for late, early, sources, targets in table["limits"]:
             pins = set(spec_bits(instance, spec_text(sources))) | \
                 set(spec_bits(instance, spec_text(targets)))

@@ -1641,14 +1641,11 @@ set budgets {
       {2186 -56 {redirect_i {162}} {pipe_o {2}}}
       {2231 -61 {redirect_i {161}} {pipe_o {2}}}
       {2232 -65 {redirect_i {160}} {pipe_o {2}}}
-      {2272 33 {redirect_i {162}} {perf_empty_o {}}}
       {2282 -35 {wdec_i {53}} {pipe_o {2}}}
       {2282 -24 {dbg_i {39}} {grant_o {0}}}
       {2283 -5 {dbg_i {41}} {grant_o {0}}}
-      {2290 31 {redirect_i {160}} {perf_empty_o {}}}
       {2291 -24 {dbg_i {40}} {grant_o {0}}}
       {2292 -64 {redirect_i {162}} {pipe_o {5}}}
-      {2294 38 {redirect_i {161}} {perf_empty_o {}}}
       {2301 10 {redirect_i {162}} {vec_issue_o {0}}}
       {2306 -46 {wdec_i {52}} {pipe_o {2}}}
       {2306 -42 {wdec_i {54}} {pipe_o {2}}}
@@ -1674,7 +1671,6 @@ set budgets {
       {2343 -20 {sched_cfg_i {1}} {grant_o {2}}}
       {2343 34 {redirect_i {162}} {vec_issue_o {2}}}
       {2345 7 {sched_cfg_i {2}} {abandon_o {2}}}
-      {2352 -21 {wdec_i {53}} {perf_empty_o {}}}
       {2352 5 {redirect_i {160}} {grant_o {7}}}
       {2353 -11 {sched_cfg_i {0}} {grant_o {2}}}
       {2355 4 {redirect_i {160}} {grant_o {6}}}
@@ -1683,157 +1679,29 @@ set budgets {
       {2359 4 {redirect_i {160}} {grant_o {9}}}
       {2359 12 {redirect_i {161}} {grant_o {6}}}
       {2360 6 {sched_cfg_i {2}} {abandon_o {1}}}
-      {2360 9 {redirect_i {162}} {perf_issue_o {}}}
       {2360 12 {redirect_i {161}} {grant_o {8}}}
       {2360 19 {sched_cfg_i {1}} {abandon_o {2}}}
       {2360 54 {redirect_i {162}} {grant_o {1}}}
       {2362 16 {sched_cfg_i {2}} {abandon_o {0}}}
       {2362 31 {redirect_i {160}} {vec_issue_o {2}}}
       {2363 12 {redirect_i {161}} {grant_o {9}}}
-      {2365 -7 {head_sum_i {424}} {perf_empty_o {}}}
-      {2366 -22 {head_sum_i {383}} {perf_empty_o {}}}
-      {2366 -13 {head_sum_i {532}} {perf_empty_o {}}}
-      {2366 -12 {head_sum_i {525}} {perf_empty_o {}}}
       {2366 38 {redirect_i {161}} {vec_issue_o {2}}}
-      {2367 -39 {head_valid_i {1}} {perf_empty_o {}}}
-      {2367 -20 {head_sum_i {376}} {perf_empty_o {}}}
-      {2367 -15 {head_sum_i {509}} {perf_empty_o {}}}
-      {2367 -11 {head_sum_i {510}} {perf_empty_o {}}}
-      {2367 -10 {head_sum_i {503} vec_sum_i {22}} {perf_empty_o {}}}
-      {2368 -16 {vec_sum_i {130}} {perf_empty_o {}}}
-      {2368 -15 {vec_sum_i {123}} {perf_empty_o {}}}
-      {2368 -14 {head_sum_i {122}} {perf_empty_o {}}}
-      {2368 -9 {head_sum_i {266}} {perf_empty_o {}}}
-      {2368 -8 {head_sum_i {245}} {perf_empty_o {}}}
-      {2368 -6 {head_sum_i {511}} {perf_empty_o {}}}
-      {2369 -20 {vec_sum_i {108}} {perf_empty_o {}}}
-      {2369 -18 {vec_sum_i {107}} {perf_empty_o {}}}
-      {2369 -8 {vec_sum_i {109}} {perf_empty_o {}}}
       {2370 51 {redirect_i {160}} {grant_o {1}}}
-      {2371 -13 {head_sum_i {259}} {perf_empty_o {}}}
-      {2371 -12 {vec_sum_i {101}} {perf_empty_o {}}}
-      {2371 -10 {head_sum_i {120}} {perf_empty_o {}}}
-      {2371 -6 {head_sum_i {242}} {perf_empty_o {}}}
-      {2371 -4 {head_sum_i {237}} {perf_empty_o {}}}
-      {2372 -42 {head_valid_i {0}} {perf_empty_o {}}}
       {2372 -21 {wdec_i {53}} {grant_o {4}}}
-      {2372 -14 {head_sum_i {119 395}} {perf_empty_o {}}}
-      {2372 -13 {head_sum_i {125}} {perf_empty_o {}}}
-      {2372 -11 {head_sum_i {388}} {perf_empty_o {}}}
-      {2372 -10 {head_sum_i {106-107 115 121}} {perf_empty_o {}}}
-      {2372 -9 {head_sum_i {128 131}} {perf_empty_o {}}}
-      {2372 -8 {head_sum_i {111 126}} {perf_empty_o {}}}
-      {2372 -7 {head_sum_i {132 241 255}} {perf_empty_o {}}}
-      {2372 -6 {head_sum_i {109 127 368}} {perf_empty_o {}}}
-      {2372 -4 {head_sum_i {235}} {perf_empty_o {}}}
-      {2372 4 {head_sum_i {104}} {perf_empty_o {}}}
-      {2372 5 {head_sum_i {105 114}} {perf_empty_o {}}}
-      {2372 10 {head_sum_i {504}} {perf_empty_o {}}}
       {2372 35 {wdec_i {53}} {vec_issue_o {1}}}
       {2372 131 {redirect_i {162}} {grant_o {0}}}
       {2373 -23 {sched_cfg_i {1}} {grant_o {3}}}
-      {2373 -21 {head_sum_i {290 292}} {perf_empty_o {}}}
-      {2373 -18 {head_sum_i {389}} {perf_empty_o {}}}
-      {2373 -16 {head_sum_i {394}} {perf_empty_o {}}}
-      {2373 -15 {head_sum_i {375}} {perf_empty_o {}}}
-      {2373 -14 {head_sum_i {367 399}} {perf_empty_o {}}}
-      {2373 -13 {head_sum_i {371}} {perf_empty_o {}}}
-      {2373 -12 {head_sum_i {401}} {perf_empty_o {}}}
-      {2373 -6 {head_sum_i {117 254 531}} {perf_empty_o {}}}
-      {2373 2 {head_sum_i {426}} {perf_empty_o {}}}
       {2374 -39 {head_sum_i {383}} {vec_issue_o {0}}}
       {2374 -37 {head_sum_i {376}} {vec_issue_o {0}}}
-      {2374 -8 {head_sum_i {524}} {perf_empty_o {}}}
-      {2374 -6 {head_sum_i {505}} {perf_empty_o {}}}
-      {2374 -5 {head_sum_i {260 529}} {perf_empty_o {}}}
-      {2374 -3 {head_sum_i {264}} {perf_empty_o {}}}
-      {2374 -1 {head_sum_i {256 267 519}} {perf_empty_o {}}}
-      {2374 0 {head_sum_i {523 533}} {perf_empty_o {}}}
-      {2374 1 {head_sum_i {521}} {perf_empty_o {}}}
-      {2374 2 {head_sum_i {265}} {perf_empty_o {}}}
-      {2374 5 {head_sum_i {145}} {perf_empty_o {}}}
-      {2374 6 {vec_sum_i {102}} {perf_empty_o {}}}
-      {2374 8 {head_sum_i {159}} {perf_empty_o {}}}
       {2374 38 {wdec_i {53}} {vec_issue_o {0}}}
-      {2375 -16 {head_sum_i {387}} {perf_empty_o {}}}
-      {2375 -14 {vec_sum_i {122}} {perf_empty_o {}}}
-      {2375 -8 {head_sum_i {369 522 530} vec_sum_i {129}} {perf_empty_o {}}}
-      {2375 -7 {head_sum_i {526}} {perf_empty_o {}}}
-      {2375 -6 {head_sum_i {508}} {perf_empty_o {}}}
-      {2375 -5 {head_sum_i {257} vec_sum_i {119}} {perf_empty_o {}}}
-      {2375 -4 {head_sum_i {233 502}} {perf_empty_o {}}}
-      {2375 -3 {head_sum_i {250 517 520}} {perf_empty_o {}}}
-      {2375 -2 {head_sum_i {252 262-263}} {perf_empty_o {}}}
-      {2375 -1 {head_sum_i {234 251 415 425}} {perf_empty_o {}}}
-      {2375 0 {head_sum_i {243 261 513 527}} {perf_empty_o {}}}
-      {2375 3 {head_sum_i {147 427}} {perf_empty_o {}}}
-      {2375 6 {head_sum_i {157}} {perf_empty_o {}}}
-      {2375 13 {head_sum_i {247}} {perf_empty_o {}}}
       {2375 59 {redirect_i {161}} {grant_o {1}}}
       {2376 -51 {head_sum_i {122}} {vec_issue_o {0}}}
-      {2376 -34 {head_valid_i {3}} {perf_empty_o {}}}
-      {2376 -17 {vec_sum_i {121}} {perf_empty_o {}}}
       {2376 -15 {sched_cfg_i {0}} {grant_o {3}}}
-      {2376 -14 {head_sum_i {291 293 393} vec_sum_i {127}} {perf_empty_o {}}}
-      {2376 -13 {vec_sum_i {103 131}} {perf_empty_o {}}}
-      {2376 -10 {head_sum_i {391}} {perf_empty_o {}}}
-      {2376 -9 {vec_sum_i {24}} {perf_empty_o {}}}
-      {2376 -8 {head_sum_i {23 253} vec_sum_i {111}} {perf_empty_o {}}}
-      {2376 -7 {head_sum_i {22}} {perf_empty_o {}}}
-      {2376 -6 {head_sum_i {11 374 396}} {perf_empty_o {}}}
-      {2376 -5 {head_sum_i {24 379 501}} {perf_empty_o {}}}
-      {2376 -4 {head_sum_i {377 528}} {perf_empty_o {}}}
-      {2376 -3 {head_sum_i {400 518 535}} {perf_empty_o {}}}
-      {2376 -2 {head_sum_i {240 249 258 386 534}} {perf_empty_o {}}}
-      {2376 -1 {head_sum_i {130}} {perf_empty_o {}}}
-      {2376 0 {head_sum_i {123 129}} {perf_empty_o {}}}
-      {2376 1 {head_sum_i {108 124 413}} {perf_empty_o {}}}
-      {2376 2 {head_sum_i {103}} {perf_empty_o {}}}
-      {2376 3 {head_sum_i {116 118}} {perf_empty_o {}}}
-      {2376 4 {head_sum_i {156}} {perf_empty_o {}}}
-      {2376 5 {head_sum_i {158}} {perf_empty_o {}}}
-      {2376 10 {head_sum_i {113}} {perf_empty_o {}}}
-      {2376 14 {head_sum_i {246}} {perf_empty_o {}}}
       {2376 18 {sched_cfg_i {1}} {abandon_o {1}}}
       {2376 27 {dbg_i {39}} {vec_issue_o {2}}}
-      {2377 -33 {head_valid_i {2}} {perf_empty_o {}}}
-      {2377 -21 {vec_sum_i {115}} {perf_empty_o {}}}
-      {2377 -15 {vec_sum_i {126}} {perf_empty_o {}}}
-      {2377 -12 {vec_sum_i {120}} {perf_empty_o {}}}
-      {2377 -11 {head_sum_i {281}} {perf_empty_o {}}}
-      {2377 -10 {head_sum_i {279} vec_sum_i {124 128}} {perf_empty_o {}}}
-      {2377 -9 {vec_sum_i {106}} {perf_empty_o {}}}
-      {2377 -8 {head_sum_i {398} vec_sum_i {100}} {perf_empty_o {}}}
-      {2377 -7 {head_sum_i {390 392} vec_sum_i {116}} {perf_empty_o {}}}
-      {2377 -6 {head_sum_i {397}} {perf_empty_o {}}}
-      {2377 -5 {head_sum_i {384} vec_sum_i {23}} {perf_empty_o {}}}
-      {2377 -4 {vec_sum_i {25 117}} {perf_empty_o {}}}
-      {2377 -3 {vec_sum_i {13}} {perf_empty_o {}}}
-      {2377 -2 {head_sum_i {385} vec_sum_i {125}} {perf_empty_o {}}}
-      {2377 3 {head_sum_i {100 373 380-381}} {perf_empty_o {}}}
-      {2377 4 {head_sum_i {370 382}} {perf_empty_o {}}}
-      {2377 19 {head_sum_i {244}} {perf_empty_o {}}}
       {2377 21 {sched_cfg_i {1}} {abandon_o {0}}}
-      {2378 -14 {vec_sum_i {99}} {perf_empty_o {}}}
-      {2378 -11 {vec_sum_i {133}} {perf_empty_o {}}}
-      {2378 -6 {vec_sum_i {118}} {perf_empty_o {}}}
-      {2378 -2 {vec_sum_i {11}} {perf_empty_o {}}}
-      {2378 2 {head_sum_i {372}} {perf_empty_o {}}}
-      {2378 7 {head_sum_i {133}} {perf_empty_o {}}}
-      {2378 7 {redirect_i {160}} {perf_issue_o {}}}
-      {2378 16 {head_sum_i {514}} {perf_empty_o {}}}
-      {2378 19 {head_sum_i {236}} {perf_empty_o {}}}
       {2379 -77 {head_valid_i {1}} {vec_issue_o {0}}}
       {2379 -48 {head_sum_i {120}} {vec_issue_o {0}}}
-      {2379 -9 {vec_sum_i {132}} {perf_empty_o {}}}
-      {2379 0 {head_sum_i {13}} {perf_empty_o {}}}
-      {2379 1 {head_sum_i {25}} {perf_empty_o {}}}
-      {2379 5 {head_sum_i {99}} {perf_empty_o {}}}
-      {2379 6 {head_sum_i {101}} {perf_empty_o {}}}
-      {2379 13 {head_sum_i {506 516}} {perf_empty_o {}}}
-      {2379 16 {head_sum_i {102}} {perf_empty_o {}}}
-      {2379 17 {head_sum_i {238-239 512}} {perf_empty_o {}}}
-      {2379 18 {head_sum_i {232}} {perf_empty_o {}}}
       {2379 28 {sched_cfg_i {0}} {abandon_o {2}}}
       {2379 33 {dbg_i {41}} {vec_issue_o {2}}}
       {2380 -80 {head_valid_i {0}} {vec_issue_o {0}}}
@@ -1849,35 +1717,18 @@ set budgets {
       {2380 -31 {head_sum_i {395}} {vec_issue_o {0}}}
       {2380 -28 {head_sum_i {388}} {vec_issue_o {0}}}
       {2380 -23 {head_sum_i {368}} {vec_issue_o {0}}}
-      {2380 13 {head_sum_i {140}} {perf_empty_o {}}}
-      {2380 14 {head_sum_i {500}} {perf_empty_o {}}}
-      {2380 15 {head_sum_i {507 515}} {perf_empty_o {}}}
-      {2380 17 {head_sum_i {98 112}} {perf_empty_o {}}}
-      {2380 19 {head_sum_i {248}} {perf_empty_o {}}}
       {2381 -47 {head_sum_i {266}} {vec_issue_o {0}}}
       {2381 -44 {head_sum_i {117}} {vec_issue_o {0}}}
-      {2381 -38 {head_sum_i {139}} {perf_empty_o {}}}
       {2381 -38 {head_sum_i {290 292}} {vec_issue_o {0}}}
       {2381 -35 {head_sum_i {389}} {vec_issue_o {0}}}
       {2381 -33 {head_sum_i {375 394}} {vec_issue_o {0}}}
       {2381 -31 {head_sum_i {367 399}} {vec_issue_o {0}}}
       {2381 -30 {head_sum_i {371}} {vec_issue_o {0}}}
       {2381 -29 {head_sum_i {401}} {vec_issue_o {0}}}
-      {2381 4 {vec_sum_i {104 112}} {perf_empty_o {}}}
-      {2381 5 {vec_sum_i {114}} {perf_empty_o {}}}
       {2381 8 {redirect_i {162}} {grant_o {5}}}
-      {2381 10 {redirect_i {162}} {perf_issue_tid_o {1}}}
-      {2381 14 {vec_sum_i {110}} {perf_empty_o {}}}
-      {2382 5 {vec_sum_i {105}} {perf_empty_o {}}}
-      {2382 12 {vec_sum_i {98}} {perf_empty_o {}}}
-      {2382 13 {head_sum_i {378}} {perf_empty_o {}}}
-      {2382 14 {head_sum_i {366}} {perf_empty_o {}}}
       {2383 -44 {head_sum_i {11}} {vec_issue_o {0}}}
       {2383 -33 {head_sum_i {387}} {vec_issue_o {0}}}
       {2383 -25 {head_sum_i {369}} {vec_issue_o {0}}}
-      {2383 5 {vec_sum_i {113}} {perf_empty_o {}}}
-      {2383 14 {redirect_i {161}} {perf_issue_o {}}}
-      {2383 23 {head_sum_i {110}} {perf_empty_o {}}}
       {2384 -51 {head_sum_i {259}} {vec_issue_o {0}}}
       {2384 -46 {head_sum_i {23}} {vec_issue_o {0}}}
       {2384 -45 {head_sum_i {22 241 255}} {vec_issue_o {0}}}
@@ -1910,9 +1761,7 @@ set budgets {
       {2385 -15 {head_sum_i {372 380}} {vec_issue_o {0}}}
       {2385 -14 {head_sum_i {373 381}} {vec_issue_o {0}}}
       {2385 -13 {head_sum_i {370 382}} {vec_issue_o {0}}}
-      {2385 9 {head_sum_i {6}} {perf_empty_o {}}}
       {2386 -39 {head_sum_i {256}} {vec_issue_o {0}}}
-      {2386 -35 {head_sum_i {5}} {perf_empty_o {}}}
       {2386 -33 {head_sum_i {145}} {vec_issue_o {0}}}
       {2386 -31 {head_sum_i {133}} {vec_issue_o {0}}}
       {2386 -30 {head_sum_i {159}} {vec_issue_o {0}}}
@@ -1926,7 +1775,6 @@ set budgets {
       {2387 -32 {head_sum_i {101 157}} {vec_issue_o {0}}}
       {2387 -25 {head_sum_i {247}} {vec_issue_o {0}}}
       {2387 -22 {head_sum_i {102}} {vec_issue_o {0}}}
-      {2387 14 {redirect_i {162}} {perf_issue_tid_o {0}}}
       {2388 -49 {head_sum_i {383}} {vec_issue_o {1}}}
       {2388 -48 {wdec_i {49}} {grant_o {4}}}
       {2388 -46 {head_sum_i {253}} {vec_issue_o {0}}}
@@ -1940,25 +1788,18 @@ set budgets {
       {2388 -24 {head_sum_i {246}} {vec_issue_o {0}}}
       {2388 -23 {wdec_i {50}} {grant_o {4}}}
       {2388 -21 {head_sum_i {98 112}} {vec_issue_o {0}}}
-      {2388 17 {head_sum_i {408}} {perf_empty_o {}}}
       {2389 -47 {head_sum_i {376}} {vec_issue_o {1}}}
       {2389 -43 {wdec_i {53}} {pipe_o {5}}}
       {2389 -40 {head_sum_i {240 249 258}} {vec_issue_o {0}}}
       {2389 -33 {head_sum_i {158}} {vec_issue_o {0}}}
-      {2390 -29 {head_sum_i {407}} {perf_empty_o {}}}
       {2390 -19 {head_sum_i {236 244}} {vec_issue_o {0}}}
       {2390 -4 {head_sum_i {378}} {vec_issue_o {0}}}
       {2390 -3 {head_sum_i {366}} {vec_issue_o {0}}}
-      {2390 4 {head_sum_i {274}} {perf_empty_o {}}}
-      {2390 12 {vec_sum_i {6}} {perf_empty_o {}}}
       {2391 -15 {head_sum_i {110}} {vec_issue_o {0}}}
-      {2391 7 {redirect_i {160}} {perf_issue_tid_o {1}}}
       {2391 121 {redirect_i {160}} {grant_o {0}}}
       {2392 -34 {head_sum_i {424}} {vec_issue_o {1}}}
-      {2392 -30 {vec_sum_i {5}} {perf_empty_o {}}}
       {2392 -29 {head_sum_i {6}} {vec_issue_o {0}}}
       {2392 -25 {head_sum_i {140}} {vec_issue_o {0}}}
-      {2392 -25 {head_sum_i {273}} {perf_empty_o {}}}
       {2392 -21 {head_sum_i {238-239}} {vec_issue_o {0}}}
       {2392 -20 {head_sum_i {232}} {vec_issue_o {0}}}
       {2393 -61 {head_sum_i {5}} {vec_issue_o {0}}}
@@ -1967,8 +1808,6 @@ set budgets {
       {2393 -36 {head_sum_i {503}} {vec_issue_o {1}}}
       {2393 -19 {head_sum_i {248}} {vec_issue_o {0}}}
       {2394 -62 {head_sum_i {139}} {vec_issue_o {0}}}
-      {2394 -49 {wdec_i {52}} {perf_empty_o {}}}
-      {2394 -44 {wdec_i {54}} {perf_empty_o {}}}
       {2394 -42 {head_sum_i {509}} {vec_issue_o {1}}}
       {2394 -38 {head_sum_i {510}} {vec_issue_o {1}}}
       {2394 20 {sched_cfg_i {0}} {abandon_o {1}}}
@@ -1991,16 +1830,13 @@ set budgets {
       {2396 -35 {head_sum_i {525}} {vec_issue_o {0}}}
       {2396 -35 {vec_sum_i {109}} {vec_issue_o {1}}}
       {2396 -33 {head_sum_i {503}} {vec_issue_o {0}}}
-      {2396 14 {redirect_i {161}} {perf_issue_tid_o {1}}}
       {2396 32 {sched_cfg_i {0}} {abandon_o {0}}}
-      {2397 -48 {wdec_i {49}} {perf_empty_o {}}}
       {2397 -44 {head_sum_i {387}} {vec_issue_o {1}}}
       {2397 -43 {vec_sum_i {123}} {vec_issue_o {0}}}
       {2397 -38 {head_sum_i {509}} {vec_issue_o {0}}}
       {2397 -35 {vec_sum_i {22}} {vec_issue_o {0}}}
       {2397 -34 {head_sum_i {510}} {vec_issue_o {0}}}
       {2397 -29 {head_sum_i {511}} {vec_issue_o {0}}}
-      {2397 -22 {wdec_i {50}} {perf_empty_o {}}}
       {2398 -47 {vec_sum_i {107}} {vec_issue_o {0}}}
       {2398 -44 {vec_sum_i {108}} {vec_issue_o {0}}}
       {2398 -42 {head_sum_i {291}} {vec_issue_o {1}}}
@@ -2041,7 +1877,6 @@ set budgets {
       {2401 -22 {vec_sum_i {102}} {vec_issue_o {1}}}
       {2401 -14 {head_sum_i {504}} {vec_issue_o {0}}}
       {2402 -82 {sched_cfg_i {3}} {grant_o {6}}}
-      {2402 -63 {sched_cfg_i {3}} {perf_empty_o {}}}
       {2402 -61 {head_valid_i {3}} {vec_issue_o {1}}}
       {2402 -45 {head_valid_i {1}} {vec_issue_o {1}}}
       {2402 -42 {vec_sum_i {127}} {vec_issue_o {1}}}
@@ -2126,7 +1961,6 @@ set budgets {
       {2405 -8 {head_sum_i {115}} {vec_issue_o {2}}}
       {2405 -6 {head_sum_i {131}} {vec_issue_o {2}}}
       {2405 -3 {head_sum_i {127}} {vec_issue_o {2}}}
-      {2405 3 {redirect_i {160}} {perf_issue_tid_o {0}}}
       {2406 -49 {vec_sum_i {121}} {vec_issue_o {0}}}
       {2406 -48 {vec_sum_i {120}} {vec_issue_o {0}}}
       {2406 -47 {vec_sum_i {128}} {vec_issue_o {0}}}
@@ -2206,7 +2040,6 @@ set budgets {
       {2409 0 {head_sum_i {157}} {vec_issue_o {1}}}
       {2409 8 {head_sum_i {105}} {vec_issue_o {2}}}
       {2409 12 {head_sum_i {133}} {vec_issue_o {2}}}
-      {2409 18 {redirect_i {161}} {perf_issue_tid_o {0}}}
       {2410 -32 {vec_sum_i {104}} {vec_issue_o {0}}}
       {2410 -30 {vec_sum_i {114}} {vec_issue_o {0}}}
       {2410 -26 {vec_sum_i {112}} {vec_issue_o {0}}}
@@ -2237,7 +2070,6 @@ set budgets {
       {2410 12 {head_sum_i {101}} {vec_issue_o {2}}}
       {2410 22 {head_sum_i {102}} {vec_issue_o {2}}}
       {2410 30 {wdec_i {53}} {grant_o {6}}}
-      {2410 60 {irq_req_i {11}} {perf_empty_o {}}}
       {2411 -42 {head_sum_i {395}} {grant_o {6}}}
       {2411 -39 {head_sum_i {388}} {grant_o {6}}}
       {2411 -34 {head_valid_i {2}} {vec_issue_o {2}}}
@@ -2274,15 +2106,11 @@ set budgets {
       {2412 -26 {vec_sum_i {113}} {vec_issue_o {0}}}
       {2412 -24 {head_sum_i {274}} {vec_issue_o {1}}}
       {2412 13 {head_sum_i {244}} {vec_issue_o {1}}}
-      {2412 49 {run_ctl_i {10}} {perf_empty_o {}}}
-      {2412 67 {run_ctl_i {11}} {perf_empty_o {}}}
       {2413 -54 {wdec_i {52}} {pipe_o {5}}}
       {2413 -48 {head_sum_i {383}} {grant_o {7}}}
       {2413 -39 {vec_sum_i {101}} {vec_issue_o {1}}}
-      {2413 -8 {head_sum_i {143}} {perf_empty_o {}}}
       {2413 5 {head_sum_i {113}} {vec_issue_o {1}}}
       {2413 12 {head_sum_i {236}} {vec_issue_o {1}}}
-      {2413 58 {run_ctl_i {9}} {perf_empty_o {}}}
       {2414 -52 {head_valid_i {0}} {vec_issue_o {1}}}
       {2414 -46 {head_sum_i {376}} {grant_o {7}}}
       {2414 -43 {head_sum_i {387}} {grant_o {6}}}
@@ -2296,7 +2124,6 @@ set budgets {
       {2414 5 {head_sum_i {238}} {vec_issue_o {1}}}
       {2414 6 {head_sum_i {232 239}} {vec_issue_o {1}}}
       {2414 29 {head_sum_i {110}} {vec_issue_o {2}}}
-      {2414 54 {irq_req_i {17}} {perf_empty_o {}}}
       {2415 -81 {sched_cfg_i {3}} {grant_o {7}}}
       {2415 -53 {head_sum_i {273}} {vec_issue_o {1}}}
       {2415 -42 {head_sum_i {291}} {grant_o {6}}}
@@ -2307,7 +2134,6 @@ set budgets {
       {2415 -30 {head_sum_i {386 400}} {grant_o {6}}}
       {2415 7 {head_sum_i {140 248}} {vec_issue_o {1}}}
       {2415 36 {wdec_i {53}} {grant_o {9}}}
-      {2415 64 {irq_req_i {23}} {perf_empty_o {}}}
       {2416 -60 {head_valid_i {2}} {grant_o {6}}}
       {2416 -56 {wdec_i {49}} {pipe_o {5}}}
       {2416 -49 {head_sum_i {139}} {vec_issue_o {1}}}
@@ -2322,7 +2148,6 @@ set budgets {
       {2416 -24 {head_sum_i {373 381}} {grant_o {6}}}
       {2416 -23 {head_sum_i {370 382}} {grant_o {6}}}
       {2416 -22 {head_sum_i {383}} {vec_issue_o {2}}}
-      {2416 1 {head_sum_i {411}} {perf_empty_o {}}}
       {2416 12 {head_sum_i {378}} {vec_issue_o {2}}}
       {2416 14 {head_sum_i {6 366}} {vec_issue_o {2}}}
       {2417 -52 {head_sum_i {407}} {vec_issue_o {1}}}
@@ -2331,25 +2156,19 @@ set budgets {
       {2417 -6 {head_sum_i {408}} {vec_issue_o {0}}}
       {2417 36 {wdec_i {53}} {grant_o {8}}}
       {2417 44 {wdec_i {53}} {vec_issue_o {2}}}
-      {2417 58 {irq_ie_i {1}} {perf_empty_o {}}}
       {2418 -17 {head_sum_i {22-23}} {vec_issue_o {1}}}
       {2418 -16 {head_sum_i {11}} {vec_issue_o {1}}}
       {2418 -15 {head_sum_i {24}} {vec_issue_o {1}}}
-      {2418 -13 {head_sum_i {277}} {perf_empty_o {}}}
       {2418 -11 {head_sum_i {130}} {vec_issue_o {1}}}
       {2418 -9 {head_sum_i {108 123-124 129}} {vec_issue_o {1}}}
       {2418 -8 {head_sum_i {103}} {vec_issue_o {1}}}
       {2418 -7 {head_sum_i {116}} {vec_issue_o {1}}}
       {2418 -6 {head_sum_i {118}} {vec_issue_o {1}}}
-      {2418 -1 {vec_sum_i {9}} {perf_empty_o {}}}
-      {2418 53 {irq_ie_i {2}} {perf_empty_o {}}}
-      {2418 62 {irq_ie_i {3}} {perf_empty_o {}}}
       {2419 -54 {head_sum_i {407}} {vec_issue_o {0}}}
       {2419 -53 {vec_sum_i {5}} {vec_issue_o {1}}}
       {2419 -38 {head_sum_i {388}} {grant_o {7}}}
       {2419 -26 {vec_sum_i {6}} {vec_issue_o {0}}}
       {2419 -6 {head_sum_i {100}} {vec_issue_o {1}}}
-      {2419 68 {irq_req_i {5}} {perf_empty_o {}}}
       {2420 -48 {head_sum_i {292}} {grant_o {7}}}
       {2420 -42 {head_sum_i {375 394}} {grant_o {7}}}
       {2420 -41 {head_sum_i {367 395}} {grant_o {7}}}
@@ -2358,7 +2177,6 @@ set budgets {
       {2420 -3 {head_sum_i {133}} {vec_issue_o {1}}}
       {2420 21 {run_ctl_i {10}} {vec_issue_o {0}}}
       {2420 36 {wdec_i {54}} {vec_issue_o {1}}}
-      {2420 79 {run_ctl_i {8}} {perf_empty_o {}}}
       {2421 -48 {head_sum_i {290}} {grant_o {7}}}
       {2421 -45 {head_sum_i {389}} {grant_o {7}}}
       {2421 -41 {head_sum_i {399}} {grant_o {7}}}
@@ -2368,7 +2186,6 @@ set budgets {
       {2421 -10 {head_sum_i {13}} {vec_issue_o {1}}}
       {2421 -8 {head_sum_i {25}} {vec_issue_o {1}}}
       {2421 -5 {head_sum_i {99}} {vec_issue_o {1}}}
-      {2421 -5 {head_sum_i {9}} {perf_empty_o {}}}
       {2421 -3 {head_sum_i {101}} {vec_issue_o {1}}}
       {2421 6 {head_sum_i {102}} {vec_issue_o {1}}}
       {2421 32 {wdec_i {52}} {vec_issue_o {1}}}
@@ -2390,7 +2207,6 @@ set budgets {
       {2423 28 {irq_req_i {11}} {vec_issue_o {0}}}
       {2423 39 {wdec_i {54}} {vec_issue_o {0}}}
       {2423 41 {wdec_i {52}} {vec_issue_o {0}}}
-      {2423 67 {irq_ie_i {0}} {perf_empty_o {}}}
       {2424 -60 {head_valid_i {2}} {grant_o {7}}}
       {2424 -41 {head_sum_i {393}} {grant_o {7}}}
       {2424 -38 {head_sum_i {281}} {grant_o {7}}}
@@ -2452,7 +2268,6 @@ set budgets {
       {2429 3 {head_sum_i {159 256}} {vec_issue_o {2}}}
       {2429 9 {head_sum_i {145}} {vec_issue_o {2}}}
       {2429 27 {irq_ie_i {1}} {vec_issue_o {0}}}
-      {2429 44 {dbg_i {41}} {perf_empty_o {}}}
       {2430 -56 {head_valid_i {1}} {grant_o {9}}}
       {2430 -33 {head_sum_i {424}} {grant_o {6 8}}}
       {2430 -32 {head_sum_i {119}} {grant_o {6}}}
@@ -2849,7 +2664,6 @@ set budgets {
       {2441 2 {head_sum_i {236}} {grant_o {9}}}
       {2441 7 {head_sum_i {371}} {grant_o {1}}}
       {2441 12 {dbg_i {39}} {grant_o {6}}}
-      {2441 31 {dbg_i {39}} {perf_empty_o {}}}
       {2441 44 {run_ctl_i {11}} {vec_issue_o {0}}}
       {2442 -60 {head_valid_i {2}} {grant_o {8}}}
       {2442 -48 {vec_sum_i {115}} {grant_o {8}}}
@@ -2944,7 +2758,6 @@ set budgets {
       {2443 14 {head_sum_i {396}} {grant_o {1}}}
       {2443 16 {head_sum_i {377}} {grant_o {1}}}
       {2443 17 {head_sum_i {386}} {grant_o {1}}}
-      {2443 20 {dbg_i {40}} {perf_empty_o {}}}
       {2443 84 {head_sum_i {376}} {grant_o {0}}}
       {2444 -61 {head_valid_i {3}} {grant_o {9}}}
       {2444 -48 {head_sum_i {139}} {grant_o {9}}}
@@ -2999,7 +2812,6 @@ set budgets {
       {2444 22 {head_sum_i {380}} {grant_o {1}}}
       {2444 23 {head_sum_i {373 381}} {grant_o {1}}}
       {2444 24 {head_sum_i {382}} {grant_o {1}}}
-      {2444 26 {wdec_i {53}} {perf_issue_o {}}}
       {2445 -48 {vec_sum_i {115}} {grant_o {9}}}
       {2445 -45 {vec_sum_i {121}} {grant_o {9}}}
       {2445 -40 {vec_sum_i {131}} {grant_o {9}}}
@@ -3076,7 +2888,6 @@ set budgets {
       {2446 8 {head_sum_i {532}} {grant_o {1}}}
       {2446 9 {head_sum_i {525}} {grant_o {1}}}
       {2446 11 {head_sum_i {503}} {grant_o {1}}}
-      {2446 38 {wdec_i {53}} {perf_issue_tid_o {1}}}
       {2446 41 {head_valid_i {0}} {grant_o {0}}}
       {2446 69 {head_sum_i {119}} {grant_o {0}}}
       {2446 70 {head_sum_i {125}} {grant_o {0}}}
@@ -3273,11 +3084,7 @@ set budgets {
       {2453 89 {head_sum_i {101}} {grant_o {0}}}
       {2453 99 {head_sum_i {102}} {grant_o {0}}}
       {2454 -53 {vec_sum_i {5}} {grant_o {7}}}
-      {2454 -46 {head_sum_i {383}} {perf_issue_o {}}}
       {2454 -46 {head_sum_i {5}} {grant_o {8}}}
-      {2454 -37 {head_sum_i {532}} {perf_issue_o {}}}
-      {2454 -36 {head_sum_i {525}} {perf_issue_o {}}}
-      {2454 -31 {head_sum_i {424}} {perf_issue_o {}}}
       {2454 -19 {head_sum_i {100}} {grant_o {7}}}
       {2454 -13 {vec_sum_i {6}} {grant_o {6}}}
       {2454 4 {vec_sum_i {105}} {vec_issue_o {2}}}
@@ -3294,14 +3101,9 @@ set budgets {
       {2454 84 {head_sum_i {25}} {grant_o {0}}}
       {2454 88 {head_sum_i {99}} {grant_o {0}}}
       {2454 100 {head_sum_i {98 112}} {grant_o {0}}}
-      {2455 -63 {head_valid_i {1}} {perf_issue_o {}}}
       {2455 -52 {head_sum_i {273}} {grant_o {9}}}
       {2455 -52 {head_sum_i {407}} {grant_o {6}}}
       {2455 -51 {head_sum_i {407}} {grant_o {8}}}
-      {2455 -44 {head_sum_i {376}} {perf_issue_o {}}}
-      {2455 -39 {head_sum_i {509}} {perf_issue_o {}}}
-      {2455 -35 {head_sum_i {510}} {perf_issue_o {}}}
-      {2455 -34 {head_sum_i {503}} {perf_issue_o {}}}
       {2455 -23 {head_sum_i {274}} {grant_o {8}}}
       {2455 -22 {head_sum_i {13}} {grant_o {7}}}
       {2455 -16 {head_sum_i {101 133}} {grant_o {7}}}
@@ -3320,17 +3122,10 @@ set budgets {
       {2455 18 {head_sum_i {517 520 535}} {grant_o {1}}}
       {2455 21 {head_sum_i {527}} {grant_o {1}}}
       {2455 24 {head_sum_i {427}} {grant_o {1}}}
-      {2455 32 {vec_ready_i {}} {perf_empty_o {}}}
       {2455 70 {head_sum_i {259}} {grant_o {0}}}
       {2455 76 {head_sum_i {255}} {grant_o {0}}}
       {2455 77 {head_sum_i {242}} {grant_o {0}}}
       {2455 79 {head_sum_i {237}} {grant_o {0}}}
-      {2456 -40 {vec_sum_i {123}} {perf_issue_o {}}}
-      {2456 -38 {head_sum_i {122}} {perf_issue_o {}}}
-      {2456 -34 {vec_sum_i {22}} {perf_issue_o {}}}
-      {2456 -33 {head_sum_i {266}} {perf_issue_o {}}}
-      {2456 -32 {head_sum_i {245}} {perf_issue_o {}}}
-      {2456 -30 {head_sum_i {511}} {perf_issue_o {}}}
       {2456 -21 {head_sum_i {25}} {grant_o {7}}}
       {2456 -17 {head_sum_i {99}} {grant_o {7}}}
       {2456 -9 {head_sum_i {408}} {grant_o {9}}}
@@ -3359,10 +3154,7 @@ set budgets {
       {2456 117 {head_sum_i {378}} {grant_o {0}}}
       {2457 -53 {vec_sum_i {5}} {grant_o {6}}}
       {2457 -52 {head_sum_i {273}} {grant_o {8}}}
-      {2457 -44 {vec_sum_i {108}} {perf_issue_o {}}}
-      {2457 -42 {vec_sum_i {107}} {perf_issue_o {}}}
       {2457 -41 {head_sum_i {277}} {grant_o {6}}}
-      {2457 -40 {vec_sum_i {130}} {perf_issue_o {}}}
       {2457 -5 {head_sum_i {112}} {grant_o {7}}}
       {2457 5 {vec_sum_i {126}} {grant_o {1}}}
       {2457 6 {vec_sum_i {99}} {grant_o {1}}}
@@ -3377,7 +3169,6 @@ set budgets {
       {2458 -53 {head_sum_i {383}} {grant_o {5}}}
       {2458 -52 {vec_sum_i {5}} {grant_o {8}}}
       {2458 -51 {head_sum_i {376}} {grant_o {5}}}
-      {2458 -32 {vec_sum_i {109}} {perf_issue_o {}}}
       {2458 -13 {vec_sum_i {6}} {grant_o {9}}}
       {2458 3 {wdec_i {54}} {grant_o {6}}}
       {2458 5 {vec_sum_i {123}} {grant_o {1}}}
@@ -3393,12 +3184,6 @@ set budgets {
       {2458 89 {head_sum_i {157}} {grant_o {0}}}
       {2458 91 {head_sum_i {159}} {grant_o {0}}}
       {2459 -52 {head_sum_i {407}} {grant_o {9}}}
-      {2459 -37 {head_sum_i {259}} {perf_issue_o {}}}
-      {2459 -36 {vec_sum_i {101}} {perf_issue_o {}}}
-      {2459 -35 {head_sum_i {383}} {perf_issue_tid_o {0}}}
-      {2459 -33 {head_sum_i {376}} {perf_issue_tid_o {0}}}
-      {2459 -30 {head_sum_i {242}} {perf_issue_o {}}}
-      {2459 -28 {head_sum_i {237}} {perf_issue_o {}}}
       {2459 -5 {head_sum_i {273}} {grant_o {1}}}
       {2459 -2 {wdec_i {52}} {grant_o {6}}}
       {2459 -1 {wdec_i {49}} {grant_o {7}}}
@@ -3422,22 +3207,8 @@ set budgets {
       {2459 86 {head_sum_i {147}} {grant_o {0}}}
       {2459 92 {head_sum_i {6}} {grant_o {0}}}
       {2459 96 {head_sum_i {247}} {grant_o {0}}}
-      {2460 -67 {head_valid_i {0}} {perf_issue_o {}}}
       {2460 -67 {head_valid_i {1}} {grant_o {5}}}
-      {2460 -48 {head_sum_i {122}} {perf_issue_tid_o {0}}}
       {2460 -44 {head_sum_i {122}} {grant_o {5}}}
-      {2460 -38 {head_sum_i {119}} {perf_issue_o {}}}
-      {2460 -37 {head_sum_i {125}} {perf_issue_o {}}}
-      {2460 -35 {head_sum_i {388}} {perf_issue_o {}}}
-      {2460 -34 {head_sum_i {106-107 115 120-121}} {perf_issue_o {}}}
-      {2460 -33 {head_sum_i {128 131}} {perf_issue_o {}}}
-      {2460 -32 {head_sum_i {111 126 241 255}} {perf_issue_o {}}}
-      {2460 -31 {head_sum_i {127 132}} {perf_issue_o {}}}
-      {2460 -30 {head_sum_i {109}} {perf_issue_o {}}}
-      {2460 -28 {head_sum_i {235}} {perf_issue_o {}}}
-      {2460 -20 {head_sum_i {104}} {perf_issue_o {}}}
-      {2460 -19 {head_sum_i {105 114}} {perf_issue_o {}}}
-      {2460 -14 {head_sum_i {504}} {perf_issue_o {}}}
       {2460 1 {head_sum_i {110}} {grant_o {7}}}
       {2460 18 {head_sum_i {408}} {vec_issue_o {2}}}
       {2460 24 {vec_sum_i {104}} {grant_o {1}}}
@@ -3445,7 +3216,6 @@ set budgets {
       {2460 33 {vec_sum_i {110}} {grant_o {1}}}
       {2460 35 {head_sum_i {500 507}} {grant_o {1}}}
       {2460 36 {head_sum_i {235 254 515}} {grant_o {1}}}
-      {2460 42 {wdec_i {53}} {perf_issue_tid_o {0}}}
       {2460 59 {head_sum_i {5}} {grant_o {0}}}
       {2460 75 {head_sum_i {253}} {grant_o {0}}}
       {2460 81 {head_sum_i {240 249 252 258 262}} {grant_o {0}}}
@@ -3454,16 +3224,8 @@ set budgets {
       {2460 88 {head_sum_i {158}} {grant_o {0}}}
       {2460 97 {head_sum_i {246}} {grant_o {0}}}
       {2461 -52 {vec_sum_i {5}} {grant_o {9}}}
-      {2461 -45 {head_sum_i {290 292}} {perf_issue_o {}}}
       {2461 -44 {head_sum_i {266}} {grant_o {5}}}
       {2461 -43 {head_sum_i {245}} {grant_o {5}}}
-      {2461 -42 {head_sum_i {389}} {perf_issue_o {}}}
-      {2461 -40 {head_sum_i {375 394}} {perf_issue_o {}}}
-      {2461 -39 {head_sum_i {395}} {perf_issue_o {}}}
-      {2461 -38 {head_sum_i {367 399}} {perf_issue_o {}}}
-      {2461 -36 {head_sum_i {401}} {perf_issue_o {}}}
-      {2461 -30 {head_sum_i {117 254 368 531}} {perf_issue_o {}}}
-      {2461 -22 {head_sum_i {426}} {perf_issue_o {}}}
       {2461 -14 {head_sum_i {6}} {grant_o {7}}}
       {2461 24 {vec_sum_i {112}} {grant_o {1}}}
       {2461 28 {irq_req_i {17}} {grant_o {7}}}
@@ -3473,16 +3235,7 @@ set budgets {
       {2461 64 {irq_req_i {5}} {vec_issue_o {1}}}
       {2461 102 {head_sum_i {244}} {grant_o {0}}}
       {2462 -61 {head_sum_i {5}} {grant_o {7}}}
-      {2462 -37 {head_sum_i {371}} {perf_issue_o {}}}
-      {2462 -32 {head_sum_i {524}} {perf_issue_o {}}}
-      {2462 -29 {head_sum_i {260 529}} {perf_issue_o {}}}
       {2462 -28 {head_sum_i {407}} {vec_issue_o {2}}}
-      {2462 -27 {head_sum_i {264}} {perf_issue_o {}}}
-      {2462 -25 {head_sum_i {256 519 523}} {perf_issue_o {}}}
-      {2462 -24 {head_sum_i {533}} {perf_issue_o {}}}
-      {2462 -23 {head_sum_i {265 521}} {perf_issue_o {}}}
-      {2462 -19 {head_sum_i {145} vec_sum_i {102}} {perf_issue_o {}}}
-      {2462 -17 {head_sum_i {159}} {perf_issue_o {}}}
       {2462 -1 {wdec_i {49}} {grant_o {6}}}
       {2462 13 {vec_sum_i {6}} {vec_issue_o {2}}}
       {2462 22 {wdec_i {49}} {grant_o {8}}}
@@ -3503,22 +3256,8 @@ set budgets {
       {2462 48 {wdec_i {50}} {grant_o {8}}}
       {2462 69 {run_ctl_i {8}} {vec_issue_o {1}}}
       {2462 102 {head_sum_i {236}} {grant_o {0}}}
-      {2463 -40 {head_sum_i {387}} {perf_issue_o {}}}
       {2463 -38 {head_sum_i {120}} {grant_o {5}}}
-      {2463 -38 {vec_sum_i {122}} {perf_issue_o {}}}
-      {2463 -32 {head_sum_i {522 530} vec_sum_i {129}} {perf_issue_o {}}}
-      {2463 -31 {head_sum_i {505}} {perf_issue_o {}}}
-      {2463 -30 {head_sum_i {508}} {perf_issue_o {}}}
-      {2463 -29 {head_sum_i {257} vec_sum_i {119}} {perf_issue_o {}}}
-      {2463 -28 {head_sum_i {233 502}} {perf_issue_o {}}}
-      {2463 -27 {head_sum_i {250 517 520}} {perf_issue_o {}}}
-      {2463 -26 {head_sum_i {234 263}} {perf_issue_o {}}}
-      {2463 -25 {head_sum_i {251 267 415 425}} {perf_issue_o {}}}
-      {2463 -24 {head_sum_i {243 513 527}} {perf_issue_o {}}}
-      {2463 -21 {head_sum_i {147 427}} {perf_issue_o {}}}
-      {2463 -18 {head_sum_i {157}} {perf_issue_o {}}}
       {2463 -14 {head_sum_i {9}} {vec_issue_o {1}}}
-      {2463 -12 {head_sum_i {247}} {perf_issue_o {}}}
       {2463 22 {wdec_i {52}} {grant_o {9}}}
       {2463 24 {head_sum_i {122} vec_sum_i {113}} {grant_o {1}}}
       {2463 31 {head_sum_i {257}} {grant_o {1}}}
@@ -3532,55 +3271,20 @@ set budgets {
       {2463 53 {head_sum_i {247}} {grant_o {1}}}
       {2463 55 {head_sum_i {246}} {grant_o {1}}}
       {2463 100 {head_sum_i {238-239}} {grant_o {0}}}
-      {2464 -77 {head_valid_i {0}} {perf_issue_tid_o {0}}}
       {2464 -68 {head_valid_i {0}} {grant_o {5}}}
-      {2464 -58 {head_valid_i {3}} {perf_issue_o {}}}
-      {2464 -48 {head_sum_i {119}} {perf_issue_tid_o {0}}}
-      {2464 -47 {head_sum_i {125}} {perf_issue_tid_o {0}}}
-      {2464 -46 {head_sum_i {383}} {perf_issue_tid_o {1}}}
-      {2464 -45 {head_sum_i {115}} {perf_issue_tid_o {0}}}
-      {2464 -44 {head_sum_i {106-107 120-121}} {perf_issue_tid_o {0}}}
-      {2464 -43 {head_sum_i {128 131}} {perf_issue_tid_o {0}}}
       {2464 -43 {head_sum_i {259 388}} {grant_o {5}}}
-      {2464 -42 {head_sum_i {111 126}} {perf_issue_tid_o {0}}}
       {2464 -42 {head_sum_i {119}} {grant_o {5}}}
-      {2464 -42 {vec_sum_i {121}} {perf_issue_o {}}}
-      {2464 -41 {head_sum_i {127 132}} {perf_issue_tid_o {0}}}
-      {2464 -40 {head_sum_i {109}} {perf_issue_tid_o {0}}}
       {2464 -40 {head_sum_i {125 395}} {grant_o {5}}}
-      {2464 -39 {vec_sum_i {127}} {perf_issue_o {}}}
       {2464 -39 {vec_sum_i {5}} {vec_issue_o {2}}}
       {2464 -38 {head_sum_i {115}} {grant_o {5}}}
-      {2464 -38 {head_sum_i {291 293}} {perf_issue_o {}}}
       {2464 -37 {head_sum_i {106-107 121 131 241 255}} {grant_o {5}}}
-      {2464 -37 {vec_sum_i {103 131}} {perf_issue_o {}}}
       {2464 -36 {head_sum_i {111 128 242 368}} {grant_o {5}}}
       {2464 -35 {head_sum_i {126}} {grant_o {5}}}
       {2464 -34 {head_sum_i {127 132 237}} {grant_o {5}}}
-      {2464 -34 {head_sum_i {391} vec_sum_i {24}} {perf_issue_o {}}}
       {2464 -33 {head_sum_i {109}} {grant_o {5}}}
-      {2464 -32 {head_sum_i {23 253 369}} {perf_issue_o {}}}
-      {2464 -31 {head_sum_i {22 526}} {perf_issue_o {}}}
-      {2464 -30 {head_sum_i {104}} {perf_issue_tid_o {0}}}
-      {2464 -30 {head_sum_i {11 396}} {perf_issue_o {}}}
-      {2464 -29 {head_sum_i {105 114}} {perf_issue_tid_o {0}}}
-      {2464 -29 {head_sum_i {24 501}} {perf_issue_o {}}}
-      {2464 -28 {head_sum_i {377 518 528}} {perf_issue_o {}}}
-      {2464 -27 {head_sum_i {386 535}} {perf_issue_o {}}}
-      {2464 -26 {head_sum_i {240 249 252 258 262}} {perf_issue_o {}}}
-      {2464 -25 {head_sum_i {130}} {perf_issue_o {}}}
-      {2464 -25 {head_sum_i {388}} {perf_issue_tid_o {0}}}
       {2464 -24 {head_sum_i {104}} {grant_o {5}}}
-      {2464 -24 {head_sum_i {123 129 261}} {perf_issue_o {}}}
-      {2464 -23 {head_sum_i {108 124 413}} {perf_issue_o {}}}
       {2464 -23 {head_sum_i {114}} {grant_o {5}}}
-      {2464 -22 {head_sum_i {103}} {perf_issue_o {}}}
       {2464 -22 {head_sum_i {105}} {grant_o {5}}}
-      {2464 -21 {head_sum_i {116 118}} {perf_issue_o {}}}
-      {2464 -20 {head_sum_i {156}} {perf_issue_o {}}}
-      {2464 -19 {head_sum_i {158}} {perf_issue_o {}}}
-      {2464 -14 {head_sum_i {113}} {perf_issue_o {}}}
-      {2464 -10 {head_sum_i {246}} {perf_issue_o {}}}
       {2464 28 {head_sum_i {253}} {grant_o {1}}}
       {2464 34 {head_sum_i {240 249 258}} {grant_o {1}}}
       {2464 40 {head_sum_i {156}} {grant_o {1}}}
@@ -3589,67 +3293,23 @@ set budgets {
       {2464 101 {head_sum_i {232}} {grant_o {0}}}
       {2464 102 {head_sum_i {248}} {grant_o {0}}}
       {2464 108 {head_sum_i {274}} {grant_o {0}}}
-      {2465 -73 {head_valid_i {1}} {perf_issue_tid_o {0}}}
       {2465 -58 {sched_cfg_i {3}} {grant_o {9}}}
-      {2465 -57 {head_valid_i {2}} {perf_issue_o {}}}
       {2465 -47 {head_sum_i {292}} {grant_o {5}}}
       {2465 -46 {head_sum_i {290}} {grant_o {5}}}
-      {2465 -45 {vec_sum_i {115}} {perf_issue_o {}}}
-      {2465 -44 {head_sum_i {376}} {perf_issue_tid_o {1}}}
       {2465 -43 {head_sum_i {389}} {grant_o {5}}}
       {2465 -41 {head_sum_i {375 394}} {grant_o {5}}}
-      {2465 -40 {head_sum_i {117}} {perf_issue_tid_o {0}}}
       {2465 -39 {head_sum_i {367 399}} {grant_o {5}}}
-      {2465 -39 {vec_sum_i {126}} {perf_issue_o {}}}
       {2465 -38 {head_sum_i {371}} {grant_o {5}}}
-      {2465 -38 {head_sum_i {393}} {perf_issue_o {}}}
       {2465 -37 {head_sum_i {401}} {grant_o {5}}}
-      {2465 -36 {vec_sum_i {120}} {perf_issue_o {}}}
-      {2465 -35 {head_sum_i {281}} {perf_issue_o {}}}
-      {2465 -35 {head_sum_i {292}} {perf_issue_tid_o {0}}}
       {2465 -34 {head_sum_i {235}} {grant_o {5}}}
-      {2465 -34 {head_sum_i {290}} {perf_issue_tid_o {0}}}
-      {2465 -34 {vec_sum_i {106 124 128}} {perf_issue_o {}}}
       {2465 -33 {head_sum_i {117}} {grant_o {5}}}
       {2465 -32 {head_sum_i {254}} {grant_o {5}}}
-      {2465 -32 {head_sum_i {398} vec_sum_i {100 111}} {perf_issue_o {}}}
-      {2465 -31 {head_sum_i {389}} {perf_issue_tid_o {0}}}
-      {2465 -31 {head_sum_i {390 392 397}} {perf_issue_o {}}}
-      {2465 -30 {head_sum_i {374 379}} {perf_issue_o {}}}
-      {2465 -29 {head_sum_i {375 394}} {perf_issue_tid_o {0}}}
-      {2465 -29 {head_sum_i {384} vec_sum_i {23}} {perf_issue_o {}}}
-      {2465 -28 {head_sum_i {367 395}} {perf_issue_tid_o {0}}}
-      {2465 -28 {vec_sum_i {13 25 117}} {perf_issue_o {}}}
-      {2465 -27 {head_sum_i {385 400}} {perf_issue_o {}}}
-      {2465 -27 {head_sum_i {399}} {perf_issue_tid_o {0}}}
-      {2465 -26 {head_sum_i {534} vec_sum_i {125}} {perf_issue_o {}}}
-      {2465 -25 {head_sum_i {401}} {perf_issue_tid_o {0}}}
-      {2465 -22 {head_sum_i {380}} {perf_issue_o {}}}
-      {2465 -21 {head_sum_i {100 373}} {perf_issue_o {}}}
-      {2465 -20 {head_sum_i {382}} {perf_issue_o {}}}
-      {2465 -19 {head_sum_i {368}} {perf_issue_tid_o {0}}}
-      {2465 -5 {head_sum_i {244}} {perf_issue_o {}}}
-      {2465 -3 {sched_cfg_i {2}} {perf_empty_o {}}}
       {2465 28 {irq_ie_i {2}} {grant_o {7}}}
       {2465 48 {irq_req_i {11}} {vec_issue_o {2}}}
       {2465 59 {head_sum_i {139}} {grant_o {0}}}
       {2465 60 {head_sum_i {244}} {grant_o {1}}}
       {2465 64 {irq_ie_i {0}} {vec_issue_o {1}}}
-      {2466 -44 {head_sum_i {266}} {perf_issue_tid_o {0}}}
-      {2466 -42 {head_sum_i {245}} {perf_issue_tid_o {0}}}
       {2466 -40 {head_sum_i {277}} {grant_o {7}}}
-      {2466 -38 {vec_sum_i {99}} {perf_issue_o {}}}
-      {2466 -35 {vec_sum_i {133}} {perf_issue_o {}}}
-      {2466 -34 {head_sum_i {279}} {perf_issue_o {}}}
-      {2466 -31 {vec_sum_i {116}} {perf_issue_o {}}}
-      {2466 -30 {vec_sum_i {118}} {perf_issue_o {}}}
-      {2466 -26 {head_sum_i {371}} {perf_issue_tid_o {0}}}
-      {2466 -26 {vec_sum_i {11}} {perf_issue_o {}}}
-      {2466 -22 {head_sum_i {372}} {perf_issue_o {}}}
-      {2466 -21 {head_sum_i {381}} {perf_issue_o {}}}
-      {2466 -20 {head_sum_i {370}} {perf_issue_o {}}}
-      {2466 -18 {head_sum_i {133}} {perf_issue_o {}}}
-      {2466 -6 {head_sum_i {236}} {perf_issue_o {}}}
       {2466 9 {vec_sum_i {101}} {grant_o {1}}}
       {2466 22 {wdec_i {52}} {vec_issue_o {2}}}
       {2466 23 {wdec_i {49}} {grant_o {9}}}
@@ -3661,26 +3321,14 @@ set budgets {
       {2466 91 {head_sum_i {424}} {grant_o {0}}}
       {2467 -58 {sched_cfg_i {3}} {grant_o {8}}}
       {2467 -41 {head_sum_i {387}} {grant_o {5}}}
-      {2467 -37 {head_sum_i {532}} {perf_issue_tid_o {1}}}
-      {2467 -36 {head_sum_i {525}} {perf_issue_tid_o {1}}}
       {2467 -33 {head_sum_i {265 369}} {grant_o {5}}}
-      {2467 -33 {vec_sum_i {132}} {perf_issue_o {}}}
       {2467 -31 {head_sum_i {11}} {grant_o {5}}}
-      {2467 -31 {head_sum_i {424}} {perf_issue_tid_o {1}}}
       {2467 -30 {head_sum_i {260 264}} {grant_o {5}}}
-      {2467 -29 {head_sum_i {387}} {perf_issue_tid_o {0}}}
       {2467 -28 {head_sum_i {256}} {grant_o {5}}}
       {2467 -27 {head_sum_i {159}} {grant_o {5}}}
-      {2467 -24 {head_sum_i {13}} {perf_issue_o {}}}
       {2467 -22 {head_sum_i {145}} {grant_o {5}}}
       {2467 -21 {head_sum_i {157}} {grant_o {5}}}
-      {2467 -18 {head_sum_i {101}} {perf_issue_o {}}}
       {2467 -16 {head_sum_i {247}} {grant_o {5}}}
-      {2467 -12 {head_sum_i {506}} {perf_issue_o {}}}
-      {2467 -11 {head_sum_i {516}} {perf_issue_o {}}}
-      {2467 -8 {head_sum_i {102 512 514}} {perf_issue_o {}}}
-      {2467 -7 {head_sum_i {238-239}} {perf_issue_o {}}}
-      {2467 -6 {head_sum_i {232}} {perf_issue_o {}}}
       {2467 -5 {head_valid_i {0}} {grant_o {1}}}
       {2467 34 {irq_req_i {11}} {grant_o {6}}}
       {2467 38 {head_sum_i {408}} {grant_o {1}}}
@@ -3691,91 +3339,42 @@ set budgets {
       {2467 85 {head_sum_i {532}} {grant_o {0}}}
       {2467 86 {head_sum_i {525}} {grant_o {0}}}
       {2467 88 {head_sum_i {503}} {grant_o {0}}}
-      {2468 -42 {head_sum_i {23}} {perf_issue_tid_o {0}}}
-      {2468 -41 {head_sum_i {22}} {perf_issue_tid_o {0}}}
-      {2468 -40 {head_sum_i {11}} {perf_issue_tid_o {0}}}
-      {2468 -39 {head_sum_i {24}} {perf_issue_tid_o {0}}}
       {2468 -39 {head_sum_i {291 293 393}} {grant_o {5}}}
-      {2468 -39 {head_sum_i {509}} {perf_issue_tid_o {1}}}
-      {2468 -35 {head_sum_i {130}} {perf_issue_tid_o {0}}}
       {2468 -35 {head_sum_i {391}} {grant_o {5}}}
-      {2468 -35 {head_sum_i {510}} {perf_issue_tid_o {1}}}
-      {2468 -34 {head_sum_i {123 129}} {perf_issue_tid_o {0}}}
-      {2468 -33 {head_sum_i {124}} {perf_issue_tid_o {0}}}
       {2468 -33 {head_sum_i {23 398}} {grant_o {5}}}
-      {2468 -33 {head_sum_i {503}} {perf_issue_tid_o {1}}}
-      {2468 -32 {head_sum_i {103}} {perf_issue_tid_o {0}}}
       {2468 -32 {head_sum_i {22}} {grant_o {5}}}
-      {2468 -31 {head_sum_i {116 118}} {perf_issue_tid_o {0}}}
       {2468 -31 {head_sum_i {374 379 396}} {grant_o {5}}}
       {2468 -30 {head_sum_i {24 257 384}} {grant_o {5}}}
       {2468 -29 {head_sum_i {233 377}} {grant_o {5}}}
       {2468 -28 {head_sum_i {250 386 400}} {grant_o {5}}}
-      {2468 -28 {head_sum_i {291}} {perf_issue_tid_o {0}}}
       {2468 -27 {head_sum_i {234 251-252 263}} {grant_o {5}}}
-      {2468 -27 {head_sum_i {293}} {perf_issue_tid_o {0}}}
       {2468 -26 {head_sum_i {130 243 267}} {grant_o {5}}}
       {2468 -25 {head_sum_i {123 129}} {grant_o {5}}}
       {2468 -24 {head_sum_i {108 124}} {grant_o {5}}}
-      {2468 -24 {head_sum_i {113}} {perf_issue_tid_o {0}}}
       {2468 -23 {head_sum_i {103}} {grant_o {5}}}
-      {2468 -23 {head_sum_i {25}} {perf_issue_o {}}}
-      {2468 -23 {head_sum_i {391}} {perf_issue_tid_o {0}}}
       {2468 -22 {head_sum_i {116 118 147}} {grant_o {5}}}
-      {2468 -22 {head_sum_i {369}} {perf_issue_tid_o {0}}}
-      {2468 -20 {head_sum_i {396}} {perf_issue_tid_o {0}}}
-      {2468 -19 {head_sum_i {99}} {perf_issue_o {}}}
-      {2468 -17 {head_sum_i {377}} {perf_issue_tid_o {0}}}
       {2468 -16 {head_sum_i {113}} {grant_o {5}}}
-      {2468 -16 {head_sum_i {386}} {perf_issue_tid_o {0}}}
       {2468 -14 {head_sum_i {246}} {grant_o {5}}}
-      {2468 -11 {head_sum_i {140}} {perf_issue_o {}}}
-      {2468 -9 {head_sum_i {515}} {perf_issue_o {}}}
-      {2468 -7 {head_sum_i {98 112}} {perf_issue_o {}}}
-      {2468 -6 {head_sum_i {248}} {perf_issue_o {}}}
       {2468 -3 {head_sum_i {143}} {vec_issue_o {2}}}
-      {2468 14 {sched_cfg_i {0}} {perf_empty_o {}}}
       {2468 54 {head_sum_i {248}} {grant_o {1}}}
       {2468 55 {head_sum_i {140}} {grant_o {1}}}
       {2468 58 {run_ctl_i {9}} {vec_issue_o {2}}}
       {2468 83 {head_sum_i {509}} {grant_o {0}}}
       {2468 86 {vec_sum_i {22}} {grant_o {0}}}
       {2468 87 {head_sum_i {510}} {grant_o {0}}}
-      {2469 -66 {head_sum_i {139}} {perf_issue_o {}}}
       {2469 -58 {head_valid_i {2}} {grant_o {5}}}
-      {2469 -47 {head_sum_i {259} head_valid_i {2}} {perf_issue_tid_o {0}}}
-      {2469 -40 {head_sum_i {242}} {perf_issue_tid_o {0}}}
-      {2469 -38 {head_sum_i {237}} {perf_issue_tid_o {0}}}
       {2469 -36 {head_sum_i {281}} {grant_o {5}}}
       {2469 -35 {head_sum_i {279}} {grant_o {5}}}
-      {2469 -33 {head_sum_i {108}} {perf_issue_tid_o {0}}}
       {2469 -33 {head_sum_i {253}} {grant_o {5}}}
       {2469 -32 {head_sum_i {390 392 397}} {grant_o {5}}}
-      {2469 -31 {head_sum_i {100}} {perf_issue_tid_o {0}}}
-      {2469 -30 {head_sum_i {511}} {perf_issue_tid_o {1}}}
       {2469 -28 {head_sum_i {385}} {grant_o {5}}}
       {2469 -27 {head_sum_i {240 249 258 262}} {grant_o {5}}}
-      {2469 -27 {head_sum_i {393}} {perf_issue_tid_o {0}}}
       {2469 -25 {head_sum_i {261}} {grant_o {5}}}
-      {2469 -24 {head_sum_i {281}} {perf_issue_tid_o {0}}}
       {2469 -23 {head_sum_i {372 380}} {grant_o {5}}}
       {2469 -22 {head_sum_i {100 373 381}} {grant_o {5}}}
       {2469 -21 {head_sum_i {156 370 382}} {grant_o {5}}}
-      {2469 -21 {head_sum_i {398}} {perf_issue_tid_o {0}}}
       {2469 -20 {head_sum_i {158}} {grant_o {5}}}
-      {2469 -20 {head_sum_i {390 392 397}} {perf_issue_tid_o {0}}}
-      {2469 -20 {vec_sum_i {104 112}} {perf_issue_o {}}}
-      {2469 -19 {head_sum_i {374 379 384}} {perf_issue_tid_o {0}}}
-      {2469 -19 {vec_sum_i {114}} {perf_issue_o {}}}
-      {2469 -17 {head_sum_i {400}} {perf_issue_tid_o {0}}}
-      {2469 -16 {head_sum_i {385}} {perf_issue_tid_o {0}}}
-      {2469 -11 {head_sum_i {380}} {perf_issue_tid_o {0}}}
-      {2469 -10 {head_sum_i {373}} {perf_issue_tid_o {0}}}
-      {2469 -10 {head_sum_i {500} vec_sum_i {110}} {perf_issue_o {}}}
-      {2469 -9 {head_sum_i {382}} {perf_issue_tid_o {0}}}
-      {2469 -9 {head_sum_i {507}} {perf_issue_o {}}}
       {2469 -1 {head_sum_i {139}} {grant_o {1}}}
-      {2469 15 {sched_cfg_i {1}} {perf_empty_o {}}}
       {2469 23 {wdec_i {49}} {vec_issue_o {2}}}
       {2469 34 {vec_sum_i {6}} {grant_o {1}}}
       {2469 40 {run_ctl_i {9}} {grant_o {6}}}
@@ -3784,42 +3383,20 @@ set budgets {
       {2469 79 {vec_sum_i {130}} {grant_o {0}}}
       {2469 80 {vec_sum_i {101}} {grant_o {0}}}
       {2469 92 {head_sum_i {511}} {grant_o {0}}}
-      {2470 -42 {head_sum_i {241 255}} {perf_issue_tid_o {0}}}
-      {2470 -42 {vec_sum_i {107}} {perf_issue_tid_o {1}}}
-      {2470 -38 {head_sum_i {235}} {perf_issue_tid_o {0}}}
       {2470 -29 {wdec_i {53}} {pipe_o {11}}}
-      {2470 -28 {head_sum_i {133}} {perf_issue_tid_o {0}}}
       {2470 -27 {head_sum_i {143}} {grant_o {6}}}
-      {2470 -23 {head_sum_i {279}} {perf_issue_tid_o {0}}}
       {2470 -19 {head_sum_i {133}} {grant_o {5}}}
-      {2470 -19 {vec_sum_i {105}} {perf_issue_o {}}}
-      {2470 -12 {vec_sum_i {98}} {perf_issue_o {}}}
-      {2470 -11 {head_sum_i {372 381}} {perf_issue_tid_o {0}}}
-      {2470 -11 {head_sum_i {378}} {perf_issue_o {}}}
-      {2470 -10 {head_sum_i {366}} {perf_issue_o {}}}
-      {2470 -10 {head_sum_i {370}} {perf_issue_tid_o {0}}}
       {2470 -6 {head_sum_i {244}} {grant_o {5}}}
       {2470 -5 {head_sum_i {407}} {grant_o {1}}}
       {2470 74 {vec_sum_i {107}} {grant_o {0}}}
       {2470 77 {vec_sum_i {108}} {grant_o {0}}}
       {2470 78 {vec_sum_i {109}} {grant_o {0}}}
-      {2471 -46 {head_sum_i {292}} {perf_issue_tid_o {1}}}
-      {2471 -40 {head_sum_i {254}} {perf_issue_tid_o {0}}}
-      {2471 -39 {head_sum_i {367 395}} {perf_issue_tid_o {1}}}
-      {2471 -36 {head_sum_i {388}} {perf_issue_tid_o {1}}}
-      {2471 -34 {head_sum_i {13}} {perf_issue_tid_o {0}}}
-      {2471 -32 {vec_sum_i {109}} {perf_issue_tid_o {1}}}
-      {2471 -31 {head_sum_i {368}} {perf_issue_tid_o {1}}}
-      {2471 -28 {head_sum_i {101}} {perf_issue_tid_o {0}}}
       {2471 -25 {head_sum_i {13}} {grant_o {5}}}
       {2471 -24 {head_sum_i {25}} {grant_o {5}}}
       {2471 -20 {head_sum_i {99}} {grant_o {5}}}
-      {2471 -20 {vec_sum_i {113}} {perf_issue_o {}}}
       {2471 -19 {head_sum_i {101}} {grant_o {5}}}
-      {2471 -18 {head_sum_i {102}} {perf_issue_tid_o {0}}}
       {2471 -9 {head_sum_i {102}} {grant_o {5}}}
       {2471 -7 {head_sum_i {236}} {grant_o {5}}}
-      {2471 -1 {head_sum_i {110}} {perf_issue_o {}}}
       {2471 30 {head_sum_i {23}} {grant_o {1}}}
       {2471 31 {head_sum_i {22}} {grant_o {1}}}
       {2471 32 {head_sum_i {11}} {grant_o {1}}}
@@ -3829,18 +3406,6 @@ set budgets {
       {2471 39 {head_sum_i {108 124}} {grant_o {1}}}
       {2471 40 {head_sum_i {103}} {grant_o {1}}}
       {2471 41 {head_sum_i {116 118}} {grant_o {1}}}
-      {2472 -46 {head_sum_i {290}} {perf_issue_tid_o {1}}}
-      {2472 -43 {head_sum_i {389}} {perf_issue_tid_o {1}}}
-      {2472 -40 {head_sum_i {375 394}} {perf_issue_tid_o {1}}}
-      {2472 -39 {head_sum_i {399}} {perf_issue_tid_o {1}}}
-      {2472 -38 {head_sum_i {371}} {perf_issue_tid_o {1}}}
-      {2472 -37 {head_sum_i {264}} {perf_issue_tid_o {0}}}
-      {2472 -37 {head_sum_i {401}} {perf_issue_tid_o {1}}}
-      {2472 -35 {head_sum_i {256}} {perf_issue_tid_o {0}}}
-      {2472 -33 {head_sum_i {25 265}} {perf_issue_tid_o {0}}}
-      {2472 -29 {head_sum_i {99 145}} {perf_issue_tid_o {0}}}
-      {2472 -27 {head_sum_i {159}} {perf_issue_tid_o {0}}}
-      {2472 -17 {head_sum_i {98 112}} {perf_issue_tid_o {0}}}
       {2472 -8 {head_sum_i {98 112 238-239}} {grant_o {5}}}
       {2472 -7 {head_sum_i {232}} {grant_o {5}}}
       {2472 -5 {vec_sum_i {5}} {grant_o {1}}}
@@ -3848,38 +3413,15 @@ set budgets {
       {2472 47 {irq_ie_i {1}} {vec_issue_o {2}}}
       {2472 107 {head_sum_i {504}} {grant_o {0}}}
       {2473 -50 {wdec_i {54}} {grant_o {1}}}
-      {2473 -39 {head_sum_i {257 260}} {perf_issue_tid_o {0}}}
-      {2473 -36 {head_sum_i {234 263}} {perf_issue_tid_o {0}}}
-      {2473 -35 {head_sum_i {267}} {perf_issue_tid_o {0}}}
-      {2473 -28 {head_sum_i {157}} {perf_issue_tid_o {0}}}
-      {2473 -22 {head_sum_i {247}} {perf_issue_tid_o {0}}}
-      {2473 -16 {head_sum_i {6}} {perf_issue_o {}}}
-      {2473 -14 {head_sum_i {504}} {perf_issue_tid_o {1}}}
       {2473 -12 {head_sum_i {140}} {grant_o {5}}}
       {2473 -7 {head_sum_i {248}} {grant_o {5}}}
       {2473 33 {irq_ie_i {1}} {grant_o {6}}}
       {2473 45 {head_sum_i {133}} {grant_o {1}}}
       {2473 46 {irq_req_i {11}} {grant_o {9}}}
       {2474 -80 {head_sum_i {139}} {grant_o {5}}}
-      {2474 -63 {head_sum_i {5}} {perf_issue_o {}}}
       {2474 -55 {wdec_i {52}} {grant_o {1}}}
-      {2474 -42 {head_sum_i {253}} {perf_issue_tid_o {0}}}
-      {2474 -41 {head_sum_i {387}} {perf_issue_tid_o {1}}}
-      {2474 -39 {head_sum_i {291}} {perf_issue_tid_o {1}}}
-      {2474 -38 {head_sum_i {233}} {perf_issue_tid_o {0}}}
-      {2474 -37 {head_sum_i {250}} {perf_issue_tid_o {0}}}
-      {2474 -36 {head_sum_i {240 249 251-252 258 262}} {perf_issue_tid_o {0}}}
-      {2474 -35 {head_sum_i {243}} {perf_issue_tid_o {0}}}
-      {2474 -34 {head_sum_i {261}} {perf_issue_tid_o {0}}}
-      {2474 -33 {head_sum_i {369}} {perf_issue_tid_o {1}}}
-      {2474 -31 {head_sum_i {147}} {perf_issue_tid_o {0}}}
-      {2474 -30 {head_sum_i {156}} {perf_issue_tid_o {0}}}
-      {2474 -22 {head_sum_i {426}} {perf_issue_tid_o {1}}}
-      {2474 -20 {head_sum_i {246}} {perf_issue_tid_o {0}}}
       {2474 -12 {head_sum_i {378}} {grant_o {5}}}
       {2474 -11 {head_sum_i {366}} {grant_o {5}}}
-      {2474 0 {head_sum_i {378}} {perf_issue_tid_o {0}}}
-      {2474 1 {head_sum_i {366}} {perf_issue_tid_o {0}}}
       {2474 38 {head_sum_i {13}} {grant_o {1}}}
       {2474 39 {head_sum_i {25}} {grant_o {1}}}
       {2474 41 {run_ctl_i {11}} {grant_o {7}}}
@@ -3891,24 +3433,7 @@ set budgets {
       {2474 97 {head_sum_i {523}} {grant_o {0}}}
       {2474 99 {head_sum_i {521}} {grant_o {0}}}
       {2474 100 {head_sum_i {426}} {grant_o {0}}}
-      {2475 -45 {vec_sum_i {108}} {perf_issue_tid_o {1}}}
-      {2475 -38 {head_sum_i {293 393}} {perf_issue_tid_o {1}}}
-      {2475 -35 {head_sum_i {391}} {perf_issue_tid_o {1}}}
-      {2475 -33 {head_sum_i {398}} {perf_issue_tid_o {1}}}
-      {2475 -32 {head_sum_i {390 392 524}} {perf_issue_tid_o {1}}}
       {2475 -32 {head_sum_i {424}} {grant_o {5}}}
-      {2475 -31 {head_sum_i {374 396-397}} {perf_issue_tid_o {1}}}
-      {2475 -30 {head_sum_i {379 384 531}} {perf_issue_tid_o {1}}}
-      {2475 -29 {head_sum_i {158}} {perf_issue_tid_o {0}}}
-      {2475 -29 {head_sum_i {377 529}} {perf_issue_tid_o {1}}}
-      {2475 -28 {head_sum_i {400}} {perf_issue_tid_o {1}}}
-      {2475 -27 {head_sum_i {386}} {perf_issue_tid_o {1}}}
-      {2475 -25 {head_sum_i {519}} {perf_issue_tid_o {1}}}
-      {2475 -24 {head_sum_i {523 533}} {perf_issue_tid_o {1}}}
-      {2475 -22 {head_sum_i {521}} {perf_issue_tid_o {1}}}
-      {2475 -19 {vec_sum_i {102}} {perf_issue_tid_o {1}}}
-      {2475 -15 {head_sum_i {244}} {perf_issue_tid_o {0}}}
-      {2475 -11 {head_sum_i {110}} {perf_issue_tid_o {0}}}
       {2475 -2 {head_sum_i {110}} {grant_o {5}}}
       {2475 22 {run_ctl_i {10}} {grant_o {9}}}
       {2475 41 {run_ctl_i {9}} {grant_o {9}}}
@@ -3920,26 +3445,11 @@ set budgets {
       {2475 97 {head_sum_i {415 425 519}} {grant_o {0}}}
       {2475 98 {head_sum_i {533}} {grant_o {0}}}
       {2475 100 {vec_sum_i {102}} {grant_o {0}}}
-      {2476 -58 {head_valid_i {2}} {perf_issue_tid_o {1}}}
-      {2476 -42 {head_valid_i {1}} {perf_issue_tid_o {1}}}
       {2476 -38 {head_sum_i {532}} {grant_o {5}}}
       {2476 -37 {head_sum_i {525}} {grant_o {5}}}
-      {2476 -36 {head_sum_i {281}} {perf_issue_tid_o {1}}}
-      {2476 -35 {head_sum_i {279}} {perf_issue_tid_o {1}}}
       {2476 -35 {head_sum_i {503}} {grant_o {5}}}
-      {2476 -32 {head_sum_i {522 530} vec_sum_i {129}} {perf_issue_tid_o {1}}}
-      {2476 -30 {head_sum_i {505 508} vec_sum_i {119}} {perf_issue_tid_o {1}}}
-      {2476 -28 {head_sum_i {502}} {perf_issue_tid_o {1}}}
-      {2476 -27 {head_sum_i {385 517 520}} {perf_issue_tid_o {1}}}
       {2476 -25 {head_sum_i {143}} {grant_o {9}}}
-      {2476 -25 {head_sum_i {415 425}} {perf_issue_tid_o {1}}}
-      {2476 -24 {head_sum_i {513 527}} {perf_issue_tid_o {1}}}
-      {2476 -23 {head_sum_i {372}} {perf_issue_tid_o {1}}}
-      {2476 -22 {head_sum_i {373 380-381}} {perf_issue_tid_o {1}}}
-      {2476 -21 {head_sum_i {370 382 427}} {perf_issue_tid_o {1}}}
       {2476 -17 {head_sum_i {6}} {grant_o {5}}}
-      {2476 -16 {head_sum_i {236}} {perf_issue_tid_o {0}}}
-      {2476 -7 {head_sum_i {408}} {perf_issue_o {}}}
       {2476 69 {vec_sum_i {122}} {grant_o {0}}}
       {2476 78 {vec_sum_i {127}} {grant_o {0}}}
       {2476 80 {vec_sum_i {129}} {grant_o {0}}}
@@ -3952,29 +3462,13 @@ set budgets {
       {2476 98 {head_sum_i {527}} {grant_o {0}}}
       {2476 101 {head_sum_i {427}} {grant_o {0}}}
       {2477 -78 {head_sum_i {5}} {grant_o {5}}}
-      {2477 -58 {head_valid_i {3}} {perf_issue_tid_o {1}}}
       {2477 -54 {wdec_i {49}} {grant_o {1}}}
-      {2477 -42 {vec_sum_i {121}} {perf_issue_tid_o {1}}}
       {2477 -41 {vec_sum_i {123}} {grant_o {5}}}
       {2477 -40 {head_sum_i {509}} {grant_o {5}}}
-      {2477 -39 {vec_sum_i {127}} {perf_issue_tid_o {1}}}
-      {2477 -38 {vec_sum_i {103}} {perf_issue_tid_o {1}}}
-      {2477 -37 {vec_sum_i {131}} {perf_issue_tid_o {1}}}
       {2477 -36 {head_sum_i {510}} {grant_o {5}}}
-      {2477 -35 {vec_sum_i {122}} {perf_issue_tid_o {1}}}
       {2477 -35 {vec_sum_i {22}} {grant_o {5}}}
-      {2477 -34 {vec_sum_i {24}} {perf_issue_tid_o {1}}}
       {2477 -31 {head_sum_i {511}} {grant_o {5}}}
-      {2477 -31 {head_sum_i {526}} {perf_issue_tid_o {1}}}
-      {2477 -28 {head_sum_i {501 528}} {perf_issue_tid_o {1}}}
       {2477 -28 {wdec_i {50}} {grant_o {1}}}
-      {2477 -27 {head_sum_i {518}} {perf_issue_tid_o {1}}}
-      {2477 -26 {head_sum_i {535}} {perf_issue_tid_o {1}}}
-      {2477 -26 {head_sum_i {6}} {perf_issue_tid_o {0}}}
-      {2477 -23 {head_sum_i {413}} {perf_issue_tid_o {1}}}
-      {2477 -18 {head_sum_i {266}} {perf_issue_tid_o {1}}}
-      {2477 -17 {head_sum_i {238}} {perf_issue_tid_o {0}}}
-      {2477 -17 {head_sum_i {245}} {perf_issue_tid_o {1}}}
       {2477 22 {run_ctl_i {10}} {grant_o {8}}}
       {2477 39 {irq_req_i {23}} {grant_o {7}}}
       {2477 40 {irq_req_i {17}} {grant_o {9}}}
@@ -3992,28 +3486,11 @@ set budgets {
       {2477 93 {head_sum_i {501}} {grant_o {0}}}
       {2477 95 {head_sum_i {534}} {grant_o {0}}}
       {2477 99 {head_sum_i {413}} {grant_o {0}}}
-      {2478 -58 {head_sum_i {5}} {perf_issue_tid_o {0}}}
-      {2478 -53 {head_sum_i {407}} {perf_issue_o {}}}
-      {2478 -45 {vec_sum_i {115}} {perf_issue_tid_o {1}}}
       {2478 -43 {vec_sum_i {107}} {grant_o {5}}}
       {2478 -41 {vec_sum_i {130}} {grant_o {5}}}
-      {2478 -40 {vec_sum_i {126 130}} {perf_issue_tid_o {1}}}
       {2478 -37 {vec_sum_i {101}} {grant_o {5}}}
-      {2478 -37 {vec_sum_i {120}} {perf_issue_tid_o {1}}}
-      {2478 -34 {vec_sum_i {22 124 128}} {perf_issue_tid_o {1}}}
-      {2478 -33 {vec_sum_i {100 106 111}} {perf_issue_tid_o {1}}}
-      {2478 -30 {vec_sum_i {23}} {perf_issue_tid_o {1}}}
-      {2478 -29 {vec_sum_i {117}} {perf_issue_tid_o {1}}}
-      {2478 -28 {vec_sum_i {25}} {perf_issue_tid_o {1}}}
-      {2478 -27 {vec_sum_i {13 125}} {perf_issue_tid_o {1}}}
-      {2478 -26 {head_sum_i {534}} {perf_issue_tid_o {1}}}
       {2478 -25 {head_sum_i {411}} {grant_o {7}}}
       {2478 -24 {head_sum_i {143}} {grant_o {8}}}
-      {2478 -21 {head_sum_i {140}} {perf_issue_tid_o {0}}}
-      {2478 -20 {head_sum_i {274}} {perf_issue_o {}}}
-      {2478 -17 {head_sum_i {239}} {perf_issue_tid_o {0}}}
-      {2478 -16 {head_sum_i {232 248}} {perf_issue_tid_o {0}}}
-      {2478 -12 {vec_sum_i {6}} {perf_issue_o {}}}
       {2478 42 {run_ctl_i {9}} {grant_o {8}}}
       {2478 61 {head_sum_i {110}} {grant_o {1}}}
       {2478 73 {vec_sum_i {120}} {grant_o {0}}}
@@ -4022,14 +3499,8 @@ set budgets {
       {2478 80 {vec_sum_i {124}} {grant_o {0}}}
       {2478 82 {vec_sum_i {116 118}} {grant_o {0}}}
       {2478 89 {vec_sum_i {25}} {grant_o {0}}}
-      {2479 -58 {head_sum_i {139}} {perf_issue_tid_o {0}}}
       {2479 -50 {vec_sum_i {108}} {grant_o {5}}}
-      {2479 -39 {vec_sum_i {99}} {perf_issue_tid_o {1}}}
-      {2479 -35 {vec_sum_i {133}} {perf_issue_tid_o {1}}}
       {2479 -33 {vec_sum_i {109}} {grant_o {5}}}
-      {2479 -32 {vec_sum_i {116}} {perf_issue_tid_o {1}}}
-      {2479 -30 {vec_sum_i {118}} {perf_issue_tid_o {1}}}
-      {2479 -26 {vec_sum_i {11}} {perf_issue_tid_o {1}}}
       {2479 -4 {run_ctl_i {10}} {grant_o {1}}}
       {2479 35 {irq_req_i {11}} {grant_o {7}}}
       {2479 37 {irq_req_i {17}} {grant_o {8}}}
@@ -4037,15 +3508,7 @@ set budgets {
       {2479 83 {vec_sum_i {133}} {grant_o {0}}}
       {2479 87 {vec_sum_i {11}} {grant_o {0}}}
       {2479 114 {head_sum_i {514}} {grant_o {0}}}
-      {2480 -49 {head_sum_i {273}} {perf_issue_o {}}}
-      {2480 -39 {vec_sum_i {123}} {perf_issue_tid_o {1}}}
-      {2480 -30 {vec_sum_i {132}} {perf_issue_tid_o {1}}}
       {2480 -28 {vec_sum_i {9}} {grant_o {7}}}
-      {2480 -27 {head_sum_i {424}} {perf_issue_tid_o {0}}}
-      {2480 -11 {head_sum_i {506 516}} {perf_issue_tid_o {1}}}
-      {2480 -10 {head_sum_i {242}} {perf_issue_tid_o {1}}}
-      {2480 -8 {head_sum_i {237}} {perf_issue_tid_o {1}}}
-      {2480 -7 {head_sum_i {512 514}} {perf_issue_tid_o {1}}}
       {2480 37 {irq_ie_i {3}} {grant_o {7}}}
       {2480 38 {irq_req_i {23}} {grant_o {6}}}
       {2480 41 {irq_req_i {23}} {grant_o {8}}}
@@ -4054,17 +3517,9 @@ set budgets {
       {2480 110 {head_sum_i {506}} {grant_o {0}}}
       {2480 111 {head_sum_i {516}} {grant_o {0}}}
       {2480 114 {head_sum_i {512}} {grant_o {0}}}
-      {2481 -56 {vec_sum_i {5}} {perf_issue_o {}}}
       {2481 -40 {head_sum_i {277}} {grant_o {9}}}
-      {2481 -33 {head_sum_i {532}} {perf_issue_tid_o {0}}}
-      {2481 -32 {head_sum_i {525}} {perf_issue_tid_o {0}}}
       {2481 -25 {head_sum_i {411}} {grant_o {6 8}}}
-      {2481 -17 {head_sum_i {259}} {perf_issue_tid_o {1}}}
       {2481 -16 {head_sum_i {504}} {grant_o {5}}}
-      {2481 -12 {head_sum_i {241 255 378}} {perf_issue_tid_o {1}}}
-      {2481 -11 {head_sum_i {366}} {perf_issue_tid_o {1}}}
-      {2481 -9 {head_sum_i {515}} {perf_issue_tid_o {1}}}
-      {2481 -8 {head_sum_i {235}} {perf_issue_tid_o {1}}}
       {2481 -4 {irq_req_i {17}} {grant_o {1}}}
       {2481 1 {head_sum_i {5}} {grant_o {1}}}
       {2481 39 {irq_ie_i {2}} {grant_o {9}}}
@@ -4073,15 +3528,7 @@ set budgets {
       {2481 100 {vec_sum_i {110}} {grant_o {0}}}
       {2481 112 {head_sum_i {500 507}} {grant_o {0}}}
       {2481 113 {head_sum_i {515}} {grant_o {0}}}
-      {2482 -35 {head_sum_i {509}} {perf_issue_tid_o {0}}}
-      {2482 -31 {head_sum_i {510} vec_sum_i {22}} {perf_issue_tid_o {0}}}
-      {2482 -29 {head_sum_i {503}} {perf_issue_tid_o {0}}}
       {2482 -21 {head_sum_i {274}} {grant_o {5}}}
-      {2482 -21 {vec_sum_i {104 112}} {perf_issue_tid_o {1}}}
-      {2482 -19 {vec_sum_i {114}} {perf_issue_tid_o {1}}}
-      {2482 -11 {vec_sum_i {110}} {perf_issue_tid_o {1}}}
-      {2482 -10 {head_sum_i {274}} {perf_issue_tid_o {0}}}
-      {2482 -9 {head_sum_i {254 500 507}} {perf_issue_tid_o {1}}}
       {2482 7 {vec_ready_i {}} {vec_issue_o {1}}}
       {2482 36 {run_ctl_i {9}} {grant_o {7}}}
       {2482 42 {irq_ie_i {1}} {grant_o {8}}}
@@ -4089,29 +3536,13 @@ set budgets {
       {2482 89 {vec_sum_i {104}} {grant_o {0}}}
       {2482 95 {vec_sum_i {112}} {grant_o {0}}}
       {2483 -56 {wdec_i {54}} {pipe_o {11}}}
-      {2483 -39 {vec_sum_i {123 130}} {perf_issue_tid_o {0}}}
-      {2483 -37 {vec_sum_i {101}} {perf_issue_tid_o {0}}}
       {2483 -33 {head_sum_i {524}} {grant_o {5}}}
       {2483 -31 {head_sum_i {531}} {grant_o {5}}}
       {2483 -30 {head_sum_i {143}} {grant_o {7}}}
       {2483 -28 {vec_sum_i {9}} {grant_o {6 8}}}
-      {2483 -26 {head_sum_i {511}} {perf_issue_tid_o {0}}}
       {2483 -26 {head_sum_i {523}} {grant_o {5}}}
       {2483 -24 {head_sum_i {521}} {grant_o {5}}}
       {2483 -23 {head_sum_i {426}} {grant_o {5}}}
-      {2483 -20 {vec_sum_i {105}} {perf_issue_tid_o {1}}}
-      {2483 -15 {head_sum_i {119}} {perf_issue_tid_o {1}}}
-      {2483 -14 {head_sum_i {125}} {perf_issue_tid_o {1}}}
-      {2483 -12 {head_sum_i {106 115 120} vec_sum_i {98}} {perf_issue_tid_o {1}}}
-      {2483 -11 {head_sum_i {107 121}} {perf_issue_tid_o {1}}}
-      {2483 -10 {head_sum_i {126}} {perf_issue_tid_o {1}}}
-      {2483 -9 {head_sum_i {128}} {perf_issue_tid_o {1}}}
-      {2483 -8 {head_sum_i {111}} {perf_issue_tid_o {1}}}
-      {2483 -7 {head_sum_i {109 127 265}} {perf_issue_tid_o {1}}}
-      {2483 -6 {head_sum_i {264}} {perf_issue_tid_o {1}}}
-      {2483 -4 {head_sum_i {256}} {perf_issue_tid_o {1}}}
-      {2483 -1 {head_sum_i {159}} {perf_issue_tid_o {1}}}
-      {2483 2 {head_sum_i {145}} {perf_issue_tid_o {1}}}
       {2483 36 {irq_ie_i {2}} {grant_o {8}}}
       {2483 37 {irq_ie_i {3}} {grant_o {6}}}
       {2483 39 {irq_ie_i {3}} {grant_o {8}}}
@@ -4119,10 +3550,7 @@ set budgets {
       {2483 99 {vec_sum_i {98}} {grant_o {0}}}
       {2484 -62 {head_sum_i {273}} {grant_o {5}}}
       {2484 -60 {wdec_i {52}} {pipe_o {11}}}
-      {2484 -44 {vec_sum_i {107}} {perf_issue_tid_o {0}}}
-      {2484 -42 {head_sum_i {273}} {perf_issue_tid_o {0}}}
       {2484 -40 {head_sum_i {277}} {grant_o {8}}}
-      {2484 -40 {vec_sum_i {108-109}} {perf_issue_tid_o {0}}}
       {2484 -33 {head_sum_i {522 530}} {grant_o {5}}}
       {2484 -32 {head_sum_i {505}} {grant_o {5}}}
       {2484 -31 {head_sum_i {508}} {grant_o {5}}}
@@ -4131,15 +3559,7 @@ set budgets {
       {2484 -25 {head_sum_i {411}} {grant_o {9}}}
       {2484 -25 {head_sum_i {533}} {grant_o {5}}}
       {2484 -23 {head_sum_i {9}} {grant_o {6}}}
-      {2484 -20 {head_sum_i {122} vec_sum_i {113}} {perf_issue_tid_o {1}}}
       {2484 -20 {vec_sum_i {102}} {grant_o {5}}}
-      {2484 -14 {head_sum_i {257 260}} {perf_issue_tid_o {1}}}
-      {2484 -11 {head_sum_i {131}} {perf_issue_tid_o {1}}}
-      {2484 -10 {head_sum_i {234 267}} {perf_issue_tid_o {1}}}
-      {2484 -9 {head_sum_i {132}} {perf_issue_tid_o {1}}}
-      {2484 -7 {head_sum_i {117}} {perf_issue_tid_o {1}}}
-      {2484 3 {head_sum_i {157}} {perf_issue_tid_o {1}}}
-      {2484 8 {head_sum_i {247}} {perf_issue_tid_o {1}}}
       {2484 56 {irq_req_i {23}} {grant_o {9}}}
       {2484 58 {run_ctl_i {8}} {grant_o {6}}}
       {2484 63 {irq_req_i {5}} {grant_o {9}}}
@@ -4155,17 +3575,8 @@ set budgets {
       {2485 -28 {head_sum_i {517 520 535}} {grant_o {5}}}
       {2485 -25 {head_sum_i {527}} {grant_o {5}}}
       {2485 -22 {head_sum_i {427}} {grant_o {5}}}
-      {2485 -16 {head_sum_i {253}} {perf_issue_tid_o {1}}}
-      {2485 -13 {head_sum_i {233}} {perf_issue_tid_o {1}}}
-      {2485 -12 {head_sum_i {250}} {perf_issue_tid_o {1}}}
-      {2485 -11 {head_sum_i {240 249 252 262-263}} {perf_issue_tid_o {1}}}
-      {2485 -10 {head_sum_i {251}} {perf_issue_tid_o {1}}}
-      {2485 -9 {head_sum_i {243 261}} {perf_issue_tid_o {1}}}
-      {2485 -6 {head_sum_i {147}} {perf_issue_tid_o {1}}}
       {2485 -6 {vec_ready_i {}} {vec_issue_o {0}}}
-      {2485 -5 {head_sum_i {156}} {perf_issue_tid_o {1}}}
       {2485 -5 {irq_ie_i {2}} {grant_o {1}}}
-      {2485 10 {head_sum_i {246}} {perf_issue_tid_o {1}}}
       {2485 62 {run_ctl_i {8}} {grant_o {9}}}
       {2486 -51 {vec_sum_i {115}} {grant_o {5}}}
       {2486 -43 {vec_sum_i {121}} {grant_o {5}}}
@@ -4178,133 +3589,54 @@ set budgets {
       {2486 -27 {head_sum_i {534}} {grant_o {5}}}
       {2486 -24 {head_sum_i {413}} {grant_o {5}}}
       {2486 -22 {head_sum_i {9}} {grant_o {9}}}
-      {2486 -11 {head_sum_i {258}} {perf_issue_tid_o {1}}}
-      {2486 -7 {wdec_i {52}} {perf_issue_o {}}}
-      {2486 -3 {head_sum_i {158}} {perf_issue_tid_o {1}}}
-      {2486 -3 {wdec_i {54}} {perf_issue_o {}}}
       {2486 7 {head_sum_i {277}} {grant_o {1}}}
-      {2486 16 {head_sum_i {244}} {perf_issue_tid_o {1}}}
       {2486 23 {run_ctl_i {10}} {grant_o {0}}}
       {2486 33 {irq_ie_i {1}} {grant_o {7}}}
       {2486 54 {irq_ie_i {3}} {grant_o {9}}}
       {2487 -59 {wdec_i {49}} {pipe_o {11}}}
       {2487 -40 {vec_sum_i {126}} {grant_o {5}}}
       {2487 -39 {vec_sum_i {99}} {grant_o {5}}}
-      {2487 -36 {vec_sum_i {101}} {perf_issue_tid_o {1}}}
       {2487 -36 {vec_sum_i {133}} {grant_o {5}}}
       {2487 -35 {vec_sum_i {106 124}} {grant_o {5}}}
       {2487 -33 {wdec_i {50}} {pipe_o {11}}}
       {2487 -32 {vec_sum_i {116 118}} {grant_o {5}}}
       {2487 -29 {vec_sum_i {25}} {grant_o {5}}}
       {2487 -28 {vec_sum_i {9}} {grant_o {9}}}
-      {2487 -10 {head_sum_i {504}} {perf_issue_tid_o {0}}}
-      {2487 15 {head_sum_i {236}} {perf_issue_tid_o {1}}}
       {2487 42 {irq_ie_i {0}} {grant_o {6}}}
       {2487 49 {irq_req_i {5}} {grant_o {8}}}
       {2487 52 {irq_req_i {23}} {vec_issue_o {2}}}
-      {2488 -49 {head_valid_i {0}} {perf_issue_tid_o {1}}}
       {2488 -43 {vec_sum_i {132}} {grant_o {5}}}
       {2488 -27 {vec_sum_i {11}} {grant_o {5}}}
-      {2488 -26 {head_sum_i {531}} {perf_issue_tid_o {0}}}
-      {2488 -21 {head_sum_i {274}} {perf_issue_tid_o {1}}}
-      {2488 -18 {head_sum_i {426}} {perf_issue_tid_o {0}}}
       {2488 -9 {head_sum_i {512 514}} {grant_o {5}}}
-      {2488 -1 {head_sum_i {105 114}} {perf_issue_tid_o {1}}}
       {2488 1 {head_sum_i {411}} {vec_issue_o {2}}}
-      {2488 8 {head_sum_i {113 238}} {perf_issue_tid_o {1}}}
       {2488 23 {irq_req_i {17}} {grant_o {0}}}
       {2488 62 {irq_ie_i {0}} {grant_o {9}}}
       {2488 63 {run_ctl_i {8}} {grant_o {8}}}
-      {2489 -28 {head_sum_i {524}} {perf_issue_tid_o {0}}}
-      {2489 -26 {head_sum_i {505}} {perf_issue_tid_o {0}}}
-      {2489 -24 {head_sum_i {529}} {perf_issue_tid_o {0}}}
       {2489 -21 {head_sum_i {9}} {grant_o {8}}}
-      {2489 -20 {head_sum_i {519 523 533}} {perf_issue_tid_o {0}}}
-      {2489 -18 {head_sum_i {521} vec_sum_i {102}} {perf_issue_tid_o {0}}}
       {2489 -13 {head_sum_i {506}} {grant_o {5}}}
       {2489 -12 {head_sum_i {516}} {grant_o {5}}}
-      {2489 -7 {wdec_i {49}} {perf_issue_o {}}}
-      {2489 -6 {head_sum_i {408}} {perf_issue_tid_o {1}}}
-      {2489 -2 {head_sum_i {104}} {perf_issue_tid_o {1}}}
-      {2489 9 {head_sum_i {232 239}} {perf_issue_tid_o {1}}}
-      {2489 10 {head_sum_i {140 248}} {perf_issue_tid_o {1}}}
-      {2489 19 {wdec_i {50}} {perf_issue_o {}}}
       {2489 115 {head_sum_i {408}} {grant_o {0}}}
-      {2490 -87 {sched_cfg_i {3}} {perf_issue_o {}}}
-      {2490 -48 {vec_sum_i {122}} {perf_issue_tid_o {0}}}
-      {2490 -37 {vec_sum_i {129}} {perf_issue_tid_o {0}}}
-      {2490 -35 {vec_sum_i {119}} {perf_issue_tid_o {0}}}
-      {2490 -28 {head_sum_i {522}} {perf_issue_tid_o {0}}}
-      {2490 -27 {head_sum_i {530}} {perf_issue_tid_o {0}}}
-      {2490 -26 {head_sum_i {508 526}} {perf_issue_tid_o {0}}}
-      {2490 -23 {head_sum_i {502 520}} {perf_issue_tid_o {0}}}
-      {2490 -22 {head_sum_i {517}} {perf_issue_tid_o {0}}}
       {2490 -21 {vec_sum_i {104}} {grant_o {5}}}
-      {2490 -20 {head_sum_i {415 425 513 527}} {perf_issue_tid_o {0}}}
       {2490 -20 {vec_sum_i {114}} {grant_o {5}}}
-      {2490 -17 {head_sum_i {427}} {perf_issue_tid_o {0}}}
       {2490 -12 {vec_sum_i {110}} {grant_o {5}}}
       {2490 -11 {head_sum_i {500 507}} {grant_o {5}}}
       {2490 -10 {head_sum_i {515}} {grant_o {5}}}
       {2490 -1 {vec_sum_i {9}} {vec_issue_o {2}}}
       {2490 50 {irq_ie_i {3}} {vec_issue_o {2}}}
-      {2491 -54 {head_valid_i {3}} {perf_issue_tid_o {0}}}
-      {2491 -50 {head_sum_i {273}} {perf_issue_tid_o {1}}}
-      {2491 -49 {head_sum_i {407}} {perf_issue_tid_o {1}}}
-      {2491 -46 {head_sum_i {139}} {perf_issue_tid_o {1}}}
-      {2491 -45 {vec_sum_i {121}} {perf_issue_tid_o {0}}}
-      {2491 -42 {vec_sum_i {111 131}} {perf_issue_tid_o {0}}}
-      {2491 -39 {vec_sum_i {127}} {perf_issue_tid_o {0}}}
-      {2491 -38 {vec_sum_i {103}} {perf_issue_tid_o {0}}}
-      {2491 -30 {vec_sum_i {24}} {perf_issue_tid_o {0}}}
-      {2491 -24 {head_sum_i {501}} {perf_issue_tid_o {0}}}
-      {2491 -23 {head_sum_i {518 528}} {perf_issue_tid_o {0}}}
-      {2491 -22 {head_sum_i {534-535}} {perf_issue_tid_o {0}}}
       {2491 -21 {vec_sum_i {112}} {grant_o {5}}}
-      {2491 -19 {head_sum_i {413}} {perf_issue_tid_o {0}}}
-      {2491 -11 {vec_sum_i {6}} {perf_issue_tid_o {1}}}
       {2491 48 {irq_ie_i {0}} {grant_o {8}}}
       {2491 67 {head_sum_i {407}} {grant_o {0}}}
       {2491 95 {vec_sum_i {6}} {grant_o {0}}}
-      {2492 -44 {vec_sum_i {120}} {perf_issue_tid_o {0}}}
-      {2492 -43 {vec_sum_i {106 126 128}} {perf_issue_tid_o {0}}}
-      {2492 -42 {vec_sum_i {115}} {perf_issue_tid_o {0}}}
-      {2492 -38 {vec_sum_i {117 124}} {perf_issue_tid_o {0}}}
-      {2492 -36 {vec_sum_i {100 116}} {perf_issue_tid_o {0}}}
-      {2492 -35 {vec_sum_i {125}} {perf_issue_tid_o {0}}}
-      {2492 -32 {vec_sum_i {13}} {perf_issue_tid_o {0}}}
-      {2492 -30 {vec_sum_i {23}} {perf_issue_tid_o {0}}}
-      {2492 -28 {vec_sum_i {25}} {perf_issue_tid_o {0}}}
       {2492 -20 {vec_sum_i {105}} {grant_o {5}}}
-      {2492 -14 {head_sum_i {22-23}} {perf_issue_tid_o {1}}}
-      {2492 -13 {head_sum_i {11}} {perf_issue_tid_o {1}}}
       {2492 -13 {vec_sum_i {98}} {grant_o {5}}}
-      {2492 -12 {head_sum_i {24}} {perf_issue_tid_o {1}}}
-      {2492 -6 {head_sum_i {124}} {perf_issue_tid_o {1}}}
       {2492 7 {sched_cfg_i {2}} {vec_issue_o {1}}}
       {2492 13 {run_ctl_i {11}} {grant_o {1}}}
       {2492 22 {irq_ie_i {2}} {grant_o {0}}}
       {2492 49 {dbg_i {41}} {grant_o {9}}}
-      {2493 -38 {vec_sum_i {99}} {perf_issue_tid_o {0}}}
-      {2493 -35 {vec_sum_i {118}} {perf_issue_tid_o {0}}}
-      {2493 -34 {vec_sum_i {133}} {perf_issue_tid_o {0}}}
-      {2493 -30 {vec_sum_i {11}} {perf_issue_tid_o {0}}}
       {2493 -21 {vec_sum_i {113}} {grant_o {5}}}
-      {2493 -8 {head_sum_i {130}} {perf_issue_tid_o {1}}}
-      {2493 -6 {head_sum_i {108 123 129}} {perf_issue_tid_o {1}}}
-      {2493 -5 {head_sum_i {103}} {perf_issue_tid_o {1}}}
-      {2493 -4 {head_sum_i {116}} {perf_issue_tid_o {1}}}
-      {2493 -3 {head_sum_i {118}} {perf_issue_tid_o {1}}}
-      {2493 -3 {head_sum_i {514}} {perf_issue_tid_o {0}}}
       {2493 21 {irq_req_i {5}} {grant_o {0}}}
       {2493 66 {vec_sum_i {5}} {grant_o {0}}}
       {2493 91 {head_sum_i {277}} {grant_o {0}}}
-      {2494 -50 {vec_sum_i {5}} {perf_issue_tid_o {1}}}
-      {2494 -43 {vec_sum_i {132}} {perf_issue_tid_o {0}}}
-      {2494 -7 {head_sum_i {506}} {perf_issue_tid_o {0}}}
-      {2494 -6 {head_sum_i {516}} {perf_issue_tid_o {0}}}
-      {2494 -3 {head_sum_i {100}} {perf_issue_tid_o {1}}}
-      {2494 -3 {head_sum_i {512}} {perf_issue_tid_o {0}}}
       {2494 -3 {sched_cfg_i {2}} {vec_issue_o {0}}}
       {2494 3 {sched_cfg_i {0}} {vec_issue_o {0}}}
       {2494 4 {sched_cfg_i {1}} {vec_issue_o {0}}}
@@ -4314,176 +3646,91 @@ set budgets {
       {2495 -32 {wdec_i {52}} {grant_o {0}}}
       {2495 -27 {wdec_i {54}} {grant_o {0}}}
       {2495 -15 {irq_req_i {23}} {grant_o {1}}}
-      {2495 -7 {head_sum_i {13}} {perf_issue_tid_o {1}}}
-      {2495 -5 {head_sum_i {500 507 515}} {perf_issue_tid_o {0}}}
-      {2495 0 {head_sum_i {101 133}} {perf_issue_tid_o {1}}}
-      {2495 35 {wdec_i {52}} {perf_issue_tid_o {1}}}
-      {2495 39 {wdec_i {54}} {perf_issue_tid_o {1}}}
       {2495 43 {irq_req_i {5}} {grant_o {7}}}
       {2495 78 {head_sum_i {9}} {grant_o {0}}}
-      {2496 -28 {vec_sum_i {104}} {perf_issue_tid_o {0}}}
-      {2496 -26 {vec_sum_i {114}} {perf_issue_tid_o {0}}}
-      {2496 -22 {vec_sum_i {112}} {perf_issue_tid_o {0}}}
-      {2496 -17 {vec_sum_i {110}} {perf_issue_tid_o {0}}}
-      {2496 -5 {head_sum_i {25}} {perf_issue_tid_o {1}}}
-      {2496 -2 {head_sum_i {99}} {perf_issue_tid_o {1}}}
-      {2496 9 {head_sum_i {102}} {perf_issue_tid_o {1}}}
-      {2496 11 {head_sum_i {98}} {perf_issue_tid_o {1}}}
       {2496 22 {head_sum_i {411}} {grant_o {1}}}
       {2496 29 {run_ctl_i {9}} {grant_o {0}}}
       {2497 -27 {head_sum_i {9}} {grant_o {7}}}
-      {2497 -27 {vec_sum_i {105}} {perf_issue_tid_o {0}}}
-      {2497 -18 {vec_sum_i {98}} {perf_issue_tid_o {0}}}
       {2497 -8 {head_sum_i {408}} {grant_o {5}}}
-      {2497 10 {head_sum_i {112}} {perf_issue_tid_o {1}}}
       {2497 20 {irq_ie_i {0}} {grant_o {0}}}
       {2497 57 {run_ctl_i {8}} {grant_o {7}}}
       {2497 75 {head_sum_i {143}} {grant_o {0}}}
       {2498 -31 {wdec_i {49}} {grant_o {0}}}
-      {2498 -23 {vec_sum_i {113}} {perf_issue_tid_o {0}}}
       {2498 -17 {irq_ie_i {3}} {grant_o {1}}}
       {2498 -6 {irq_req_i {11}} {grant_o {1}}}
       {2498 -5 {wdec_i {50}} {grant_o {0}}}
       {2498 19 {vec_sum_i {9}} {grant_o {1}}}
-      {2498 32 {irq_req_i {11}} {perf_issue_o {}}}
-      {2498 33 {wdec_i {49}} {perf_issue_tid_o {1}}}
-      {2498 59 {wdec_i {50}} {perf_issue_tid_o {1}}}
       {2499 -13 {vec_sum_i {6}} {grant_o {5}}}
       {2500 -59 {head_sum_i {407}} {grant_o {5}}}
       {2500 4 {run_ctl_i {9}} {grant_o {1}}}
-      {2500 17 {head_sum_i {110}} {perf_issue_tid_o {1}}}
-      {2500 25 {run_ctl_i {10}} {perf_issue_o {}}}
       {2500 42 {irq_ie_i {0}} {grant_o {7}}}
-      {2500 43 {run_ctl_i {11}} {perf_issue_o {}}}
-      {2501 -32 {head_sum_i {143}} {perf_issue_o {}}}
-      {2501 2 {head_sum_i {6}} {perf_issue_tid_o {1}}}
       {2501 17 {irq_ie_i {1}} {grant_o {0}}}
       {2501 28 {head_sum_i {143}} {grant_o {1}}}
-      {2501 34 {run_ctl_i {9}} {perf_issue_o {}}}
       {2502 -70 {vec_sum_i {5}} {grant_o {5}}}
-      {2502 -44 {head_sum_i {5}} {perf_issue_tid_o {1}}}
-      {2502 26 {irq_req_i {17}} {perf_issue_o {}}}
       {2503 -4 {wdec_i {54}} {grant_o {5}}}
-      {2503 -2 {head_sum_i {408}} {perf_issue_tid_o {0}}}
       {2503 18 {irq_req_i {11}} {grant_o {5}}}
-      {2503 36 {irq_req_i {23}} {perf_issue_o {}}}
-      {2504 -23 {head_sum_i {411}} {perf_issue_o {}}}
       {2504 -8 {wdec_i {52}} {grant_o {5}}}
       {2504 11 {run_ctl_i {10}} {grant_o {5}}}
-      {2504 26 {run_ctl_i {10}} {perf_issue_tid_o {0}}}
       {2504 36 {dbg_i {39}} {grant_o {9}}}
-      {2505 -50 {head_sum_i {407}} {perf_issue_tid_o {0}}}
-      {2505 -22 {vec_sum_i {6}} {perf_issue_tid_o {0}}}
       {2505 -8 {irq_ie_i {1}} {grant_o {1}}}
       {2505 28 {run_ctl_i {9}} {grant_o {5}}}
-      {2505 30 {irq_ie_i {1}} {perf_issue_o {}}}
       {2506 -33 {head_sum_i {143}} {grant_o {5}}}
-      {2506 -25 {vec_sum_i {9}} {perf_issue_o {}}}
       {2506 11 {irq_req_i {17}} {grant_o {5}}}
       {2506 25 {dbg_i {40}} {grant_o {9}}}
-      {2506 25 {irq_ie_i {2}} {perf_issue_o {}}}
-      {2506 26 {irq_req_i {17}} {perf_issue_tid_o {0}}}
-      {2506 34 {irq_ie_i {3}} {perf_issue_o {}}}
       {2506 36 {dbg_i {39}} {grant_o {8}}}
-      {2507 -37 {head_sum_i {277}} {perf_issue_o {}}}
       {2507 -8 {wdec_i {49}} {grant_o {5}}}
       {2507 18 {wdec_i {50}} {grant_o {5}}}
-      {2507 40 {irq_req_i {5}} {perf_issue_o {}}}
-      {2508 -51 {vec_sum_i {5}} {perf_issue_tid_o {0}}}
       {2508 25 {dbg_i {40}} {grant_o {8}}}
-      {2508 33 {irq_req_i {11}} {perf_issue_tid_o {0}}}
-      {2508 55 {run_ctl_i {8}} {perf_issue_o {}}}
-      {2509 -29 {head_sum_i {9}} {perf_issue_o {}}}
-      {2509 43 {wdec_i {54}} {perf_issue_tid_o {0}}}
-      {2509 45 {wdec_i {52}} {perf_issue_tid_o {0}}}
       {2510 -38 {head_sum_i {277}} {grant_o {5}}}
       {2510 10 {irq_ie_i {2}} {grant_o {5}}}
       {2510 16 {irq_ie_i {1}} {grant_o {5}}}
-      {2510 24 {run_ctl_i {10}} {perf_issue_tid_o {1}}}
-      {2510 25 {irq_ie_i {2}} {perf_issue_tid_o {0}}}
-      {2511 -42 {head_sum_i {143}} {perf_issue_tid_o {0}}}
-      {2511 -27 {head_sum_i {277}} {perf_issue_tid_o {0}}}
       {2511 9 {sched_cfg_i {1}} {vec_issue_o {1}}}
       {2511 12 {sched_cfg_i {0}} {vec_issue_o {1}}}
-      {2511 24 {run_ctl_i {9}} {perf_issue_tid_o {0}}}
       {2511 26 {irq_req_i {5}} {grant_o {5}}}
-      {2511 38 {irq_req_i {5}} {perf_issue_tid_o {0}}}
-      {2511 39 {irq_ie_i {0}} {perf_issue_o {}}}
-      {2512 36 {wdec_i {49}} {perf_issue_tid_o {0}}}
       {2512 41 {run_ctl_i {8}} {grant_o {5}}}
-      {2512 45 {run_ctl_i {8}} {perf_issue_tid_o {0}}}
-      {2512 62 {wdec_i {50}} {perf_issue_tid_o {0}}}
-      {2513 -39 {head_sum_i {9}} {perf_issue_tid_o {0}}}
       {2513 -30 {head_sum_i {9}} {grant_o {5}}}
-      {2513 32 {irq_req_i {17}} {perf_issue_tid_o {1}}}
       {2513 39 {run_ctl_i {11}} {grant_o {0}}}
-      {2513 44 {run_ctl_i {11}} {perf_issue_tid_o {1}}}
       {2514 -4 {irq_req_i {5}} {grant_o {1}}}
       {2515 11 {run_ctl_i {8}} {grant_o {1}}}
       {2515 25 {irq_ie_i {0}} {grant_o {5}}}
-      {2515 32 {irq_ie_i {1}} {perf_issue_tid_o {0}}}
-      {2515 37 {irq_ie_i {0}} {perf_issue_tid_o {0}}}
       {2516 12 {irq_req_i {23}} {grant_o {0}}}
-      {2516 31 {irq_ie_i {2}} {perf_issue_tid_o {1}}}
       {2516 33 {head_sum_i {9}} {grant_o {1}}}
-      {2516 60 {irq_req_i {23}} {perf_issue_tid_o {1}}}
-      {2517 -38 {head_sum_i {277}} {perf_issue_tid_o {1}}}
-      {2517 -23 {head_sum_i {411}} {perf_issue_tid_o {1}}}
       {2517 -5 {vec_ready_i {}} {grant_o {7}}}
-      {2517 17 {dbg_i {41}} {perf_issue_o {}}}
       {2517 99 {head_sum_i {411}} {grant_o {0}}}
       {2518 -5 {irq_ie_i {0}} {grant_o {1}}}
       {2519 10 {irq_ie_i {3}} {grant_o {0}}}
-      {2519 37 {irq_req_i {11}} {perf_issue_tid_o {1}}}
-      {2519 58 {irq_ie_i {3}} {perf_issue_tid_o {1}}}
       {2519 88 {vec_sum_i {9}} {grant_o {0}}}
       {2520 -30 {vec_ready_i {}} {grant_o {8}}}
-      {2520 -26 {vec_sum_i {9}} {perf_issue_tid_o {1}}}
       {2520 -23 {vec_ready_i {}} {grant_o {6}}}
       {2522 -29 {irq_req_i {23}} {grant_o {2}}}
       {2522 42 {run_ctl_i {11}} {grant_o {5}}}
-      {2522 48 {run_ctl_i {9}} {perf_issue_tid_o {1}}}
-      {2523 -17 {head_sum_i {143}} {perf_issue_tid_o {1}}}
       {2524 -27 {vec_ready_i {}} {grant_o {9}}}
       {2525 22 {irq_req_i {23}} {grant_o {5}}}
       {2526 -24 {head_sum_i {411}} {grant_o {5}}}
       {2526 -1 {run_ctl_i {11}} {grant_o {2}}}
-      {2526 36 {irq_ie_i {1}} {perf_issue_tid_o {1}}}
       {2527 -30 {irq_ie_i {3}} {grant_o {2}}}
       {2527 -21 {sched_cfg_i {2}} {grant_o {7}}}
       {2527 34 {vec_ready_i {}} {vec_issue_o {2}}}
-      {2527 48 {run_ctl_i {11}} {perf_issue_tid_o {0}}}
       {2528 -26 {vec_sum_i {9}} {grant_o {5}}}
       {2528 20 {irq_ie_i {3}} {grant_o {5}}}
       {2529 -21 {sched_cfg_i {2}} {grant_o {6}}}
-      {2529 7 {dbg_i {39}} {perf_issue_o {}}}
       {2530 2 {sched_cfg_i {2}} {grant_o {8}}}
-      {2530 30 {irq_req_i {23}} {perf_issue_tid_o {0}}}
-      {2531 -19 {head_sum_i {411}} {perf_issue_tid_o {0}}}
-      {2531 -4 {dbg_i {40}} {perf_issue_o {}}}
       {2532 -31 {irq_req_i {11}} {grant_o {2}}}
       {2532 -5 {sched_cfg_i {0}} {grant_o {6}}}
       {2532 -4 {sched_cfg_i {1}} {grant_o {6}}}
-      {2533 -29 {vec_sum_i {9}} {perf_issue_tid_o {0}}}
       {2533 3 {sched_cfg_i {2}} {grant_o {9}}}
-      {2533 29 {irq_ie_i {3}} {perf_issue_tid_o {0}}}
       {2534 9 {sched_cfg_i {1}} {grant_o {9}}}
       {2534 13 {sched_cfg_i {0}} {grant_o {9}}}
       {2535 54 {vec_ready_i {}} {grant_o {1}}}
-      {2535 67 {irq_req_i {5}} {perf_issue_tid_o {1}}}
       {2536 -29 {irq_req_i {5}} {grant_o {2}}}
       {2536 4 {sched_cfg_i {0}} {vec_issue_o {2}}}
       {2536 7 {sched_cfg_i {1}} {vec_issue_o {2}}}
-      {2537 -11 {head_sum_i {9}} {perf_issue_tid_o {1}}}
       {2537 -8 {sched_cfg_i {2}} {vec_issue_o {2}}}
       {2537 9 {sched_cfg_i {1}} {grant_o {8}}}
       {2537 13 {sched_cfg_i {0}} {grant_o {8}}}
-      {2537 72 {run_ctl_i {8}} {perf_issue_tid_o {1}}}
       {2540 -33 {irq_ie_i {1}} {grant_o {2}}}
-      {2540 67 {irq_ie_i {0}} {perf_issue_tid_o {1}}}
       {2541 -30 {irq_ie_i {0}} {grant_o {2}}}
       {2542 -80 {irq_req_i {23}} {abandon_o {2}}}
-      {2543 8 {vec_ready_i {}} {perf_issue_o {}}}
       {2545 -33 {irq_req_i {23}} {grant_o {3}}}
       {2545 -5 {sched_cfg_i {0}} {grant_o {7}}}
       {2545 -4 {sched_cfg_i {1}} {grant_o {7}}}
@@ -4499,7 +3746,6 @@ set budgets {
       {2551 -26 {irq_req_i {17}} {grant_o {2}}}
       {2552 -77 {wdec_i {54}} {pipe_o {14}}}
       {2552 28 {run_ctl_i {11}} {abandon_o {1}}}
-      {2553 -27 {sched_cfg_i {2}} {perf_issue_o {}}}
       {2553 -26 {run_ctl_i {10}} {grant_o {2}}}
       {2554 -57 {irq_ie_i {3}} {abandon_o {1}}}
       {2554 -36 {irq_req_i {11}} {grant_o {3}}}
@@ -4510,9 +3756,6 @@ set budgets {
       {2557 -54 {irq_req_i {11}} {abandon_o {1}}}
       {2557 -54 {wdec_i {50}} {pipe_o {14}}}
       {2557 -40 {irq_req_i {23}} {abandon_o {0}}}
-      {2557 -11 {sched_cfg_i {0}} {perf_issue_o {}}}
-      {2557 -9 {sched_cfg_i {1}} {perf_issue_o {}}}
-      {2557 10 {vec_ready_i {}} {perf_issue_tid_o {1}}}
       {2558 -58 {irq_ie_i {1}} {abandon_o {2}}}
       {2559 -33 {irq_req_i {5}} {grant_o {3}}}
       {2560 -59 {irq_ie_i {0}} {abandon_o {2}}}
@@ -4529,7 +3772,6 @@ set budgets {
       {2565 16 {sched_cfg_i {0}} {grant_o {0}}}
       {2565 30 {sched_cfg_i {1}} {grant_o {0}}}
       {2566 -49 {irq_req_i {11}} {abandon_o {0}}}
-      {2566 10 {sched_cfg_i {2}} {perf_issue_tid_o {1}}}
       {2566 31 {sched_cfg_i {2}} {grant_o {0}}}
       {2567 -52 {irq_ie_i {0}} {abandon_o {1}}}
       {2567 21 {run_ctl_i {8}} {abandon_o {2}}}
@@ -4537,7 +3779,6 @@ set budgets {
       {2568 -26 {run_ctl_i {9}} {grant_o {3}}}
       {2570 -59 {irq_req_i {17}} {abandon_o {2}}}
       {2570 -36 {irq_req_i {5}} {abandon_o {0}}}
-      {2570 -2 {vec_ready_i {}} {perf_issue_tid_o {0}}}
       {2571 -18 {run_ctl_i {8}} {grant_o {3}}}
       {2571 15 {run_ctl_i {9}} {abandon_o {1}}}
       {2573 -31 {irq_req_i {17}} {grant_o {3}}}
@@ -4552,17 +3793,12 @@ set budgets {
       {2575 -31 {run_ctl_i {10}} {grant_o {3}}}
       {2578 -48 {irq_req_i {17}} {abandon_o {1}}}
       {2578 -32 {irq_ie_i {2}} {grant_o {3}}}
-      {2579 6 {sched_cfg_i {0}} {perf_issue_tid_o {0}}}
-      {2579 8 {sched_cfg_i {1}} {perf_issue_tid_o {0}}}
-      {2580 1 {sched_cfg_i {2}} {perf_issue_tid_o {0}}}
       {2580 10 {run_ctl_i {10}} {abandon_o {1}}}
       {2580 18 {run_ctl_i {9}} {abandon_o {0}}}
       {2581 -44 {wdec_i {53}} {pipe_o {14}}}
       {2581 0 {wdec_i {53}} {grant_o {2}}}
       {2582 -47 {irq_ie_i {2}} {abandon_o {1}}}
       {2583 29 {run_ctl_i {8}} {abandon_o {0}}}
-      {2585 12 {sched_cfg_i {1}} {perf_issue_tid_o {1}}}
-      {2585 15 {sched_cfg_i {0}} {perf_issue_tid_o {1}}}
       {2586 -35 {irq_req_i {17}} {abandon_o {0}}}
       {2588 18 {run_ctl_i {10}} {abandon_o {0}}}
       {2590 -34 {irq_ie_i {2}} {abandon_o {0}}}
@@ -4641,9 +3877,6 @@ set budgets {
       {2860 -71 {irq_req_i {7}} {irq_park_o {7}}}
       {2864 -74 {irq_req_i {18}} {irq_park_o {18}}}
       {2864 -74 {irq_req_i {19}} {irq_park_o {19}}}
-      {2384 -49 {irq_next_i {2}} {perf_empty_o {}}}
-      {2390 -48 {irq_next_i {3}} {perf_empty_o {}}}
-      {2392 -48 {irq_next_i {1}} {perf_empty_o {}}}
       {2573 7 {sched_cfg_i {3}} {vec_issue_o {1}}}
       {2400 -52 {irq_next_i {2}} {vec_issue_o {1}}}
       {2407 -58 {irq_next_i {3}} {vec_issue_o {1}}}
@@ -4658,18 +3891,13 @@ set budgets {
       {2453 -67 {irq_next_i {1}} {grant_o {6}}}
       {2449 -69 {irq_next_i {3}} {grant_o {8}}}
       {2451 -69 {irq_next_i {1}} {grant_o {8}}}
-      {2535 -39 {irq_next_i {0}} {perf_empty_o {}}}
       {2640 -31 {sched_cfg_i {3}} {grant_o {1}}}
-      {2445 -88 {irq_next_i {2}} {perf_issue_o {}}}
       {2482 -58 {irq_next_i {2}} {grant_o {7}}}
       {2467 -61 {irq_next_i {2}} {grant_o {9}}}
-      {2452 -89 {irq_next_i {3}} {perf_issue_o {}}}
-      {2453 -89 {irq_next_i {1}} {perf_issue_o {}}}
       {2489 -67 {irq_next_i {3}} {grant_o {7}}}
       {2474 -63 {irq_next_i {3}} {grant_o {9}}}
       {2491 -67 {irq_next_i {1}} {grant_o {7}}}
       {2476 -64 {irq_next_i {1}} {grant_o {9}}}
-      {2645 9 {sched_cfg_i {3}} {perf_issue_tid_o {1}}}
       {2467 13 {irq_next_i {2}} {grant_o {1}}}
       {2552 -60 {irq_next_i {0}} {vec_issue_o {1}}}
       {2473 7 {irq_next_i {3}} {grant_o {1}}}
@@ -4677,11 +3905,7 @@ set budgets {
       {2456 -53 {irq_next_i {2}} {vec_issue_o {2}}}
       {2463 -63 {irq_next_i {3}} {vec_issue_o {2}}}
       {2464 -63 {irq_next_i {1}} {vec_issue_o {2}}}
-      {2472 -50 {irq_next_i {2}} {perf_issue_tid_o {1}}}
       {2646 -1 {sched_cfg_i {3}} {grant_o {0}}}
-      {2478 -56 {irq_next_i {3}} {perf_issue_tid_o {1}}}
-      {2479 -57 {irq_next_i {1}} {perf_issue_tid_o {1}}}
-      {2658 -15 {sched_cfg_i {3}} {perf_issue_tid_o {0}}}
       {2538 -70 {irq_next_i {0}} {vec_issue_o {0}}}
       {2497 42 {irq_next_i {2}} {grant_o {0}}}
       {2504 44 {irq_next_i {3}} {grant_o {0}}}
@@ -4689,20 +3913,14 @@ set budgets {
       {2515 -96 {irq_next_i {2}} {grant_o {5}}}
       {2522 -106 {irq_next_i {3}} {grant_o {5}}}
       {2577 -63 {irq_next_i {0}} {grant_o {6}}}
-      {2509 -76 {irq_next_i {2}} {perf_issue_tid_o {0}}}
       {2524 -106 {irq_next_i {1}} {grant_o {5}}}
       {2575 -66 {irq_next_i {0}} {grant_o {8}}}
-      {2516 -77 {irq_next_i {3}} {perf_issue_tid_o {0}}}
-      {2518 -77 {irq_next_i {1}} {perf_issue_tid_o {0}}}
       {2605 -63 {irq_next_i {0}} {grant_o {7}}}
       {2590 -66 {irq_next_i {0}} {grant_o {9}}}
       {2579 -53 {irq_next_i {0}} {vec_issue_o {2}}}
-      {2596 -79 {irq_next_i {0}} {perf_issue_o {}}}
       {2618 4 {irq_next_i {0}} {grant_o {1}}}
-      {2623 -59 {irq_next_i {0}} {perf_issue_tid_o {1}}}
       {2620 45 {irq_next_i {0}} {grant_o {0}}}
       {2638 -96 {irq_next_i {0}} {grant_o {5}}}
-      {2632 -72 {irq_next_i {0}} {perf_issue_tid_o {0}}}
       {2832 -57 {sched_cfg_i {3}} {grant_o {2}}}
       {2613 -48 {head_sum_i {407}} {grant_o {2}}}
       {2662 -93 {head_valid_i {2}} {grant_o {2}}}
