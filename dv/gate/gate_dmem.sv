@@ -6,6 +6,8 @@
 module gate_dmem
   import eel_pkg::*;
   import tb_pkg::*;
+  // the bank count of the memory model; eel_pkg declares the same name
+  import tb_pkg::NumBanks;
 #(
     parameter int unsigned Settle = 2
 ) (
