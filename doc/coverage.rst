@@ -220,9 +220,9 @@ Results
 
 On the current sources, with the own-turn rule of interleaved mode in
 ``eel_sched`` and the simulations started from a random initial state,
-``make coverage`` in a run of ``.ci/run`` (eight jobs, 1888 s on a machine
-shared with layout runs) gave 795 of 795 line points and 877 of 878 branch
-points, and every cover point was hit. The one missed branch point is the age
+``make coverage`` in a run of ``.ci/run`` (four jobs on eight cores, 1092 s)
+gave 807 of 807 line points and 901 of 902 branch points, and every cover
+point was hit (39 of the test plan and 13 of the RTL). The one missed branch point is the age
 saturation of ``eel_sched`` described below. Two arms that the own-turn rule
 had put out of reach of the earlier cases are reached by the two cases below:
 the arm of ``eel_sched`` that passes a cancelled entry micro-op on as the

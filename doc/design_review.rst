@@ -142,11 +142,10 @@ endpoint is missing, and it reports the slack of each without failing on it.
        register alone at four threads.
      - ``make synth`` (cells per unit) and ``make pnr``, whose results are
        given in ``doc/synthesis.rst`` (Layout). With the moved port delays
-       of row 27, five of the nine units pass: ``eel_du``, ``eel_xu``,
-       ``eel_fetch_issue``, ``eel_bypass`` and ``eel_ctl``. ``eel_fetch`` at
-       one thread passed only under the earlier post-tree constraints, and
-       ``eel_regfile`` at two threads and 16 registers has not finished a
-       layout.
+       of row 27, eight of the nine units pass: ``eel_du``, ``eel_xu``,
+       ``eel_fetch_issue``, ``eel_bypass``, ``eel_ctl``, ``eel_flow``,
+       ``eel_sched`` and ``eel_fetch`` at one thread. ``eel_regfile`` at two
+       threads and 16 registers has not finished a layout in two attempts.
    * - 13
      - Dynamic mode: a load writes R1 (usable at distance 4), a younger
        packet writes R1 only under a false predicate (distance 2). A
@@ -309,8 +308,8 @@ budget faults that the review found.
        through ``eel_flow`` 1079.0 ps against 140 ps, and ``syn/budget.py`` lists no path short of
        its allowances. ``make pnr`` of ``eel_fetch_issue`` with the moved
        port delays meets setup and hold at both corners (WC setup
-       +32.6 ps). ``eel_sched`` and ``eel_flow`` have no finished layout
-       with the moved port delays.
+       +32.6 ps), and so do ``eel_sched`` (WC setup +59.4 ps) and
+       ``eel_flow`` (WC setup +87.1 ps).
    * - 24
      - With a clock uncertainty u in the SDC, the grant path is timed in
        three unit runs, each subtracting u, while ``make synth`` subtracts it
@@ -322,17 +321,18 @@ budget faults that the review found.
        to core ports, and ``syn/budget.py`` fails when the marked bits differ
        from those of the core timing.
      - ``syn/budget.py`` (0 problems on the current sources) and
-       ``syn/synth.sh --check-budgets`` on the netlist of the run before the
-       own-turn rule, in which every unit meets setup and the hold misses of
+       ``syn/synth.sh --check-budgets`` on the netlist of the current
+       sources, in which every unit meets setup and the hold misses of
        ``eel_ctl`` (32 endpoints that core inputs reach through one or two
-       gates) are left to layout (``doc/synthesis.rst``, Results), and
+       gates) and ``eel_sched`` (its 4 performance outputs, now
+       driven from flops against the kept hold budgets) are left to layout,
+       which repairs them
+       (``doc/synthesis.rst``, Results), and
        ``make synth-unit`` of ``eel_sched`` with the entry micro-op behind a
        wait and without the debug micro-op change (158.1 ps of setup
        slack). ``make pnr`` with the moved port delays meets setup and hold
-       at both corners in ``eel_du``, ``eel_xu``, ``eel_fetch_issue``,
-       ``eel_bypass`` and ``eel_ctl``. ``eel_flow``, ``eel_sched``,
-       ``eel_fetch`` and ``eel_regfile`` have no finished layout with the
-       moved port delays.
+       at both corners in every unit but ``eel_regfile``, which has no
+       finished layout.
    * - 25
      - ``eel_fetch`` laid out at two threads has a four-input grant select
        with two queues per grant bit, while the full core has four queues
@@ -347,9 +347,8 @@ budget faults that the review found.
        beside a smaller ``eel_fetch``.
      - ``make pnr`` of ``eel_fetch_issue`` alone at four threads with the
        moved port delays meets setup and hold at both corners (WC +32.6 ps
-       of setup). The one-thread ``eel_fetch`` beside it passed under the
-       earlier post-tree constraints (``doc/synthesis.rst``, Earlier
-       layouts) and has no finished layout with the moved port delays.
+       of setup), and so does the one-thread ``eel_fetch`` beside it (WC
+       +40.5 ps).
    * - 26
      - A per-path limit from a summary input of ``eel_sched`` to a grant
        output adds the ports' input and output delays, which those ports keep
@@ -364,8 +363,11 @@ budget faults that the review found.
        cells) constrained exactly once. On the current sources it found 119
        added pairs without a limit, which were then given limits, and it
        finds no problem since (``doc/synthesis.rst``, Unit port budgets and
-       Results). ``make synth-unit`` of ``eel_sched`` as in row 24.
-       ``eel_sched`` has no finished layout with the moved port delays.
+       Results). ``make synth-unit`` of ``eel_sched`` as in row 24. On the
+       current netlist the table was written again after the scheduler's
+       performance outputs moved to flops, keeping only the limits of pairs
+       between which a path still runs. ``make pnr`` of ``eel_sched`` with
+       that table meets setup and hold at both corners.
 
 Later faults
 ------------
@@ -405,9 +407,8 @@ run.
        units in the assembled core. ``syn/pnr_report.py`` fails a unit whose
        clock tree log lacks the hook's lines.
      - ``make pnr`` on the moved delays (``doc/synthesis.rst``, Layout),
-       which five of the nine units pass (``eel_du``, ``eel_xu``,
-       ``eel_fetch_issue``, ``eel_bypass`` and ``eel_ctl``). ``eel_fetch``
-       passed only under the earlier constraints. The timing report of each unit laid out shows the moved
+       which eight of the nine units pass, all but ``eel_regfile``, which
+       has no finished layout. The timing report of each unit laid out shows the moved
        delays and limits on its port and pass-through paths after the tree.
    * - 28
      - Interleaved mode, thread 1 ready in every own turn. An entry micro-op

@@ -394,9 +394,10 @@ constraints above, with the trace off. No latch and no combinational loop is
 found, no path runs from an input port to an output port, and every endpoint
 meets the 2.5 ns clock at the slow corner. The worst path is still the fetch
 request address, from the line window pointer ``hd_q`` of a fetch thread
-through the request arbiter to ``imem_req_o``. It has 25.8 ps now and had
-13.1 ps and 77.9 ps in the two runs before, although ``eel_fetch`` did not
-change, so the difference is the spread of synthesis between runs. The sources before the S select and the R
+through the request arbiter to ``imem_req_o``. It has 39.1 ps now and had
+25.8 ps, 13.1 ps and 77.9 ps in the three runs before, although
+``eel_fetch`` did not change, so the difference is the spread of synthesis
+between runs. The sources before the S select and the R
 packet register moved into ``eel_fetch`` missed by 0.3 ps on the same outputs,
 when the request address was a mux on the encoded thread number. It is now an
 and-or over the one-hot fetch grant.
@@ -407,9 +408,9 @@ and-or over the one-hot fetch grant.
    * - Result
      - Value
    * - Worst setup slack
-     - 25.8 ps
+     - 39.1 ps
    * - Failing endpoints
-     - 0 of 23975
+     - 0 of 24058
    * - Input-to-output paths
      - 0
 
@@ -423,9 +424,11 @@ the running and the committed loop registers take 1024 and the PC, ELR, SSR
 and CAUSE of the four threads 512. Cell counts of units that did not change
 move by up to a few hundred cells between runs. ``eel_fetch`` grew from 85884
 cells in the run of the sources before the own-turn rule (277394 cells in
-all) to 90198 in the run of the current sources, after the scheduler began to
-read the head-valid and memop bits of its queues for that rule, with no
-change of its own. The cause was not analysed.
+all) to 90198 in the run after it and 93132 in the run of the current
+sources, after the scheduler began to read the head-valid and memop bits of
+its queues for that rule, with no change of its own. The cause was not
+analysed. The run of the current sources took 675 s of synthesis and 1147 s
+in all.
 
 .. list-table::
    :header-rows: 1
@@ -434,34 +437,34 @@ change of its own. The cause was not analysed.
      - Cells
      - Budget
    * - ``eel_fetch``
-     - 90198
+     - 93132
      - 30000
    * - ``eel_sched``
-     - 4425
+     - 5122
      - 10000
    * - ``eel_regfile``
-     - 95978
+     - 96770
      - 110000
    * - ``eel_xu`` X0
      - 23251
      - 28000
    * - ``eel_xu`` X1
-     - 23132
+     - 23239
      - 28000
    * - ``eel_du`` D0
-     - 8064
+     - 8182
      - 9000
    * - ``eel_du`` D1
-     - 7992
+     - 8103
      - 9000
    * - ``eel_flow``
-     - 21527
+     - 21610
      - 15000
    * - ``eel_ctl``
      - 7104
      - 8000
    * - Total
-     - 281673
+     - 286515
      - 240000
 
 The table gives the worst setup path of every stage in the units that set
@@ -477,16 +480,16 @@ end register.
      - End register
    * - S
      - ``eel_sched``
-     - 676.1
+     - 597.9
      - ``pipe_o`` (stage valid of R, from the routed interrupt request of
        ``eel_ctl``)
    * - R
      - ``eel_regfile``
-     - 616.3
+     - 584.5
      - ``opnd_o`` (load data from a port)
    * - R
      - ``eel_flow``
-     - 1220.7
+     - 1197.5
      - ``e1_pkt_q`` (from the R register through the R decoder)
    * - R
      - ``eel_xu`` X1
@@ -494,7 +497,7 @@ end register.
      - ``e1_q`` (from the R register through the R decoder)
    * - E1
      - ``eel_flow``
-     - 722.7
+     - 718.5
      - ``owed_pc_q``
    * - E1
      - ``eel_xu`` X0
@@ -502,35 +505,35 @@ end register.
      - ``e2_q``
    * - E1
      - ``eel_du`` D0
-     - 1079.0
-     - ``lane_e2_o``
+     - 1012.5
+     - ``access_e2_q`` (from the request permission of ``eel_flow``)
    * - E2
      - ``eel_xu`` X0 and X1
      - 1165.8
      - ``e3_q``
    * - E3
      - ``eel_sched``
-     - 1320.1
+     - 1319.0
      - ``wake_w_q`` (from ``dmem_wake_i``)
    * - W
      - ``eel_du`` D1
-     - 784.9
-     - ``kept_q`` (response code)
+     - 756.8
+     - ``done_q`` (response code)
    * - W
      - ``eel_regfile``
-     - 710.0
+     - 706.0
      - ``value_q`` (commit enable)
    * - Other
      - ``eel_fetch``
-     - 257.4
-     - ``head_q`` (from the interrupt lines of ``eel_ctl``)
+     - 175.5
+     - ``next_q`` (from the interrupt lines of ``eel_ctl``)
    * - Other
      - ``eel_ctl``
      - 613.8
      - ``irq_cfg_q`` (AXI address)
    * - Output
      - ``eel_fetch``
-     - 25.8
+     - 39.1
      - ``imem_req_o`` (from the line window pointer ``hd_q``)
 
 .. list-table::
@@ -539,15 +542,15 @@ end register.
    * - Port-to-flop path
      - Slack (ps)
    * - Load data to the E1 operands
-     - 616.3
+     - 584.5
    * - Retry code to the commit enables
-     - 755.1
+     - 752.8
    * - Response code to the DU replay entries
-     - 784.9
+     - 756.8
 
 Every path across units keeps its allowances. The grant runs from the
 summary flops of ``eel_fetch`` through the ``eel_sched`` hazard check and
-arbitration back into the ``eel_fetch`` select, two crossings, with 696.2 ps
+arbitration back into the ``eel_fetch`` select, two crossings, with 679.0 ps
 to spare. Before the move it ran from the scheduling configuration in
 ``eel_ctl`` through five crossings and was 86.5 ps short. The worst path
 through the E1 slot enables starts at the E1 micro-op register of a DU, whose
@@ -567,7 +570,7 @@ boundaries. ``syn/budget.py`` lists no path short of its allowances.
      - Allowance (ps)
      - Units in order
    * - ``grant``
-     - 836.2
+     - 819.0
      - 2
      - 140
      - ``eel_fetch``, ``eel_sched``, ``eel_fetch``
@@ -582,18 +585,18 @@ boundaries. ``syn/budget.py`` lists no path short of its allowances.
      - 210
      - ``eel_regfile``, ``eel_xu`` X0, ``eel_flow``, ``eel_du`` D0
    * - ``request``
-     - 1221.8
+     - 1166.5
      - 4
      - 280
      - ``eel_du`` D0, ``eel_flow``, ``eel_du`` D0, ``eel_flow``, ``eel_du`` D0
    * - ``request_operand``
-     - 1277.3
+     - 1222.0
      - 5
      - 350
      - ``eel_regfile``, ``eel_xu`` X0, ``eel_flow``, ``eel_du`` D0,
        ``eel_flow``, ``eel_du`` D0
    * - ``request_address``
-     - 1321.7
+     - 1266.4
      - 5
      - 350
      - ``eel_regfile``, ``eel_du`` D0, ``eel_flow``, ``eel_du`` D0,
@@ -622,15 +625,26 @@ and the new delays of its two ports, because a limit includes both. Only
 lines were added to the table, and the check then finds no problem and no
 path short of its allowances.
 
+The scheduler's performance outputs (``perf_issue_o``, ``perf_issue_tid_o``,
+``perf_empty_o``) then moved to flops, so no path runs through the unit to
+them any more, and on the netlist of the current sources the check found
+1038 problems, all of them kept limits of ``eel_sched`` to those outputs that
+name no path. ``--keep`` now keeps of an earlier limit only the pairs
+between which the new timing records a path. Written again this way, the
+table lost 782 lines, all of them limits of ``eel_sched`` to the performance
+outputs, and gained none, and the check finds no problem and no path short of
+its allowances.
+
 Each budgeted unit was timed alone with its budgets on the netlist of the
 current sources (``syn/synth.sh build/synth --check-budgets``). Every unit
-meets setup. Hold fails only in ``eel_ctl``, on the 32 endpoints
-``irq_raw_q`` that ``irq_i`` reaches through one or two gates, by up to
-32.5 ps. The 0 ps minimum input delay and the 20 ps hold uncertainty fail them
-in the full core as well, and layout adds the hold buffers. The own-turn rule
-took the worst setup slack of ``eel_sched`` from 187.0 ps to 96.1 ps and that
-of ``eel_ctl`` from 296.1 ps to 117.7 ps, both on the new path through
-``irq_next``.
+meets setup. Hold fails in ``eel_ctl``, on the 32 endpoints ``irq_raw_q``
+that ``irq_i`` reaches through one or two gates, by up to 32.5 ps. The 0 ps
+minimum input delay and the 20 ps hold uncertainty fail them in the full core
+as well, and layout adds the hold buffers. It also fails in ``eel_sched`` on
+its four performance outputs, by up to 37.7 ps: they now leave flops through
+one inverter (80.3 ps), against the minimum output delay kept from the table
+in which they were driven through logic. The layout of ``eel_sched`` repairs
+them (Layout, Results).
 
 .. list-table::
    :header-rows: 1
@@ -641,32 +655,32 @@ of ``eel_ctl`` from 296.1 ps to 117.7 ps, both on the new path through
      - Failing
      - Worst setup path
    * - ``eel_fetch``
-     - 29.2
+     - 43.8
      - 2.2
      - 0
      - ``hd_q`` to ``imem_req_o`` (core output)
    * - ``eel_sched``
-     - 96.1
-     - 3.9
-     - 0
-     - ``irq_next_i`` to ``perf_issue_tid_o``
+     - 63.7
+     - -37.7
+     - 4 (hold)
+     - ``irq_next_i`` to ``grant_o``
    * - ``eel_regfile``
-     - 158.2
+     - 214.7
      - 19.3
      - 0
-     - ``flow_res_i`` to ``opnd_o``
+     - ``ld_w_i`` to ``opnd_o``
    * - ``eel_xu``
      - 291.5
      - 20.1
      - 0
      - ``opnd_i`` to ``cmp_e1_o``
    * - ``eel_du``
-     - 227.1
-     - 14.6
+     - 171.9
+     - 5.0
      - 0
      - ``req_ok_e1_i`` to ``access_e2_q``
    * - ``eel_flow``
-     - 113.1
+     - 127.5
      - 25.3
      - 0
      - ``pipe_i`` to ``redirect_pc_q``
@@ -681,8 +695,8 @@ of ``eel_ctl`` from 296.1 ps to 117.7 ps, both on the new path through
      - 0
      - ``grant_i`` to the R packet register
    * - ``eel_bypass``
-     - 125.1
-     - 65.0
+     - 79.5
+     - 68.8
      - 0
      - ``w_i`` to ``value_o``
 
@@ -968,7 +982,9 @@ Each unit of the table below was laid out with the budget table of
 ``syn/budgets.tcl`` and the port delays and pass-through limits moved by
 ``syn/post_cts.tcl`` after the clock tree, on its own with ``EEL_LAYOUT=1``
 and the flow command of ``make pnr``, and checked with ``syn/pnr_report.py``.
-``eel_du`` and ``eel_sched`` were laid out on the current sources. The other
+``eel_du`` and ``eel_sched`` were laid out on the current sources,
+``eel_sched`` with the table written again without the limits that name no
+path (Synthesis, Results). The other
 units were laid out on earlier sources whose files of that unit are the same
 as now, apart from a comment in ``eel_ctl``. The package has since gained the
 bank mask type, which these units do not use, and their budgets have not
@@ -1087,6 +1103,20 @@ corner timing agrees with the flow's final report.
      - +310.0
      - +6.1
      - Pass
+   * - ``eel_sched``
+     - WC
+     - 6163
+     - 629.2
+     - +59.4
+     - +39.1
+     - Pass
+   * - ``eel_sched``
+     - BC
+     - 6163
+     - 629.2
+     - +296.9
+     - +11.3
+     - Pass
 
 The worst setup path of ``eel_bypass`` is the pass-through limit from
 ``w_i[244]`` to ``value_o[28]``, whose 2523 ps are the written limit of
@@ -1102,27 +1132,20 @@ beside three other layouts and the simulations, and because the pass alone
 would have taken about two hours. No violation count of a finished pass was
 reached, so it is not known whether the lower density helps the router.
 
-``eel_sched``, ``eel_flow`` and ``eel_fetch`` at one thread have no finished
-layout with the moved delays. Their runs on the current sources were started
-together with that of ``eel_ctl`` and had not finished after 3 hours
-45 minutes on a machine shared with simulations and CI. The setup repair of
-``eel_sched`` after global routing ended with 9 endpoints short by up to
-27.0 ps at WC, the worst on ``perf_issue_tid_o``, and the run was repairing
-hold. On the netlist of ``make synth`` the unit met its budgets with 96.1 ps,
-the worst path from ``irq_next_i`` to ``perf_issue_tid_o``. Unless detailed
-routing recovers it, the layout will miss setup at WC by about 27 ps.
-``eel_flow`` was in detailed routing
-with 2 violations left after 16 passes, and ``eel_fetch`` in its first pass.
-The runs were stopped there. ``eel_fetch`` passed its last layout, with the
-earlier post-tree constraints below. It is the layout-only size of one thread
-(``doc/interface.rst``), and the S select and R register that it holds at that
-size are the four-thread ones of ``eel_fetch_issue``.
+``eel_regfile`` had two attempts and no third was made, so its miss stands
+with the second attempt's figure, +41.4 ps of setup at WC after global
+routing. ``eel_fetch`` is laid out at the layout-only size of one thread
+(``doc/interface.rst``), and the S select and R register that it holds at
+that size are the four-thread ones of ``eel_fetch_issue``.
 
 The layouts ran two to four at a time with one or two threads each, on a
 machine shared with simulations and ``make synth``. ``eel_du`` took 51 minutes
 from synthesis to the corner report, ``eel_fetch_issue`` 79 minutes,
 ``eel_bypass`` 38 minutes, ``eel_xu`` 2 hours 16 minutes and ``eel_ctl`` 2 hours
-9 minutes.
+9 minutes. ``eel_flow`` took about 91 minutes and ``eel_fetch`` at one thread
+about 2 hours 21 minutes. ``eel_du`` on the current sources took 22 minutes
+and ``eel_sched`` 24 minutes with three threads, each beside at most one
+other large run.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
@@ -1293,7 +1316,19 @@ list it then assembles the case, runs the instruction-set simulator, runs the
 testbench and compares the results with the simulator. It runs ``JOBS`` runs
 at a time. The netlist is never committed, and the runs are not part of CI.
 
-On the netlist of the current sources (281673 cells, with the own-turn rule
+On the netlist of the current sources (286515 cells) six runs passed with
+two and three jobs, each with registers and memory equal to the ISS and every
+control output known after reset, and ``k_sad`` with outputs equal to the
+NumPy model: ``k_sad`` in mode 0 (seed 11, 10/10/2, 2025 cycles) and mode 1
+(seed 12, 10/10/2, 1837 cycles), ``c_memop_shared`` in mode 0 (seed 11,
+10/10/2, 1047 cycles) and mode 1 (seed 12, 10/10/2, 1067 cycles), and
+``four_threads`` in mode 0 (seed 1, no injection, 788 cycles) and mode 1
+(seed 13, 10/10/2). The testbench's data memory model now names the bank
+count of ``tb_pkg``, because ``eel_pkg`` declares the same name and Icarus
+rejected it as ambiguous. The other runs of the list were not run on this
+netlist.
+
+On the netlist before it (281673 cells, with the own-turn rule
 of interleaved mode) six runs passed, each with registers and memory equal
 to the ISS and every control output known after reset:
 

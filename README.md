@@ -82,23 +82,23 @@ sources where that document gives earlier ones.
 | MAC utilization: four threads running a 16-bit FIR with TCM hits sustain at least 90% of eight MACs per cycle (*Requirements*, Targets) | 93.7% (`k_fir`, 32 taps and 256 outputs per thread, interleaved), with no bank-conflict retry | `make test` |
 | Dynamic-mode speedup: one thread running dependent ALU-only packets reaches at least 1.8 times its interleaved packet rate (*Requirements*, Targets) | 2.00 (`m_dyn_chain`) | `make test` |
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make test` |
-| Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +25.8 ps, 0 of 23975 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load | `make synth` (`doc/synthesis.rst`) |
-| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. With the port delays kept after the clock tree, five of the nine layout units are routed with no DRC violation and meet setup and hold at both corners: `eel_du`, `eel_xu`, `eel_fetch_issue`, `eel_bypass` and `eel_ctl` (worst setup +8.4 ps at WC in `eel_bypass`, worst hold +5.3 ps at BC in `eel_du`). `eel_sched`, `eel_flow` and `eel_fetch` had not finished (`eel_sched` up to 27.0 ps short at WC on 9 endpoints after the setup repair of global routing), and `eel_regfile` at two threads and 16 registers has not finished a layout in two attempts (the second stopped in its first detailed-routing pass, +41.4 ps of setup at WC after global routing) | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
-| Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | On the netlist of the current sources (281673 cells) six runs pass against the ISS: `k_sad` in mode 0 without and with data and fetch retries and in mode 1 with them (outputs equal to the NumPy model), `c_memop_shared` in mode 0 with lock retries, and `i_irq_latency` in both modes (18 interrupt entries each). The other runs of the list were stopped for time without a verdict. On the netlist of 277394 cells of the sources before the own-turn rule, 16 runs, 15 with a verdict, all passing: the twelve of the list before the interrupt and control cases were added (`k_fir`, `k_sad`, `c_memop_shared`, `c_replay_other_thread`, `soak_9` and `four_threads` in both modes, ten with data and fetch retries, with bank conflicts, L2 misses and lock retries, 55 minutes with two jobs), `i_irq_latency` in mode 1 (reserved thread 0, 18 interrupt entries placed in the ISS replay from its writes), `a_step` in both modes (seven steps with PC and registers read after each) and `a_debug_regs` in mode 0 (halt at the wait, whole window read, four window writes). `i_irq_latency` in mode 0 was stopped by hand after 12 minutes without a verdict, and `a_debug_regs` in mode 1 was not run. Every control output known after reset | `dv/gate/run.py --case k_sad --mode 0` and `dv/gate/run.py --only` with `k_sad`, `c_memop_shared` and `i_irq_latency` on the current netlist. On the earlier netlist `make gatesim` (the twelve runs of the list before the interrupt and control cases were added), then the runs of `i_irq_latency` and `a_step` with `dv/gate/run.py --only` and `a_debug_regs` with `--case` (`doc/synthesis.rst`) |
-| Cells of `eel_fetch`: 30000 | 90198, over | `make synth` |
-| Cells of `eel_sched`: 10000 | 4425 | `make synth` |
-| Cells of `eel_regfile`: 110000 | 95978 | `make synth` |
-| Cells of each `eel_xu`: 28000 | 23251 (X0), 23132 (X1) | `make synth` |
-| Cells of each `eel_du`: 9000 | 8064 (D0), 7992 (D1) | `make synth` |
-| Cells of `eel_flow`: 15000 | 21527, over | `make synth` |
+| Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +39.1 ps, 0 of 24058 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load | `make synth` (`doc/synthesis.rst`) |
+| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. With the port delays kept after the clock tree, eight of the nine layout units are routed with no DRC violation and meet setup and hold at both corners: `eel_du`, `eel_xu`, `eel_fetch_issue`, `eel_bypass`, `eel_ctl`, `eel_flow`, `eel_fetch` at one thread and `eel_sched` (worst setup +8.4 ps at WC in `eel_bypass`, worst hold +3.9 ps at BC in `eel_du`). `eel_regfile` at two threads and 16 registers has not finished a layout in two attempts; its best figure is +41.4 ps of setup at WC after global routing in the second, which was stopped in its first detailed-routing pass | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
+| Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | On the netlist of the current sources (286515 cells) six runs pass against the ISS: `k_sad` in both modes with data and fetch retries (outputs equal to the NumPy model), `c_memop_shared` in both modes with retries, and `four_threads` in both modes. The interrupt and debug runs of the list (`i_irq_latency`, `a_step`, `a_debug_regs`) and `k_fir`, `c_replay_other_thread` and `soak_9` were not run on this netlist; on earlier netlists they passed where they had a verdict (`doc/synthesis.rst`). Every control output known after reset | `dv/gate/run.py --only` with `k_sad`, `c_memop_shared` and `four_threads` on the current netlist (`doc/synthesis.rst`) |
+| Cells of `eel_fetch`: 30000 | 93132, over | `make synth` |
+| Cells of `eel_sched`: 10000 | 5122 | `make synth` |
+| Cells of `eel_regfile`: 110000 | 96770 | `make synth` |
+| Cells of each `eel_xu`: 28000 | 23251 (X0), 23239 (X1) | `make synth` |
+| Cells of each `eel_du`: 9000 | 8182 (D0), 8103 (D1) | `make synth` |
+| Cells of `eel_flow`: 15000 | 21610, over | `make synth` |
 | Cells of `eel_ctl`: 8000 | 7104 | `make synth` |
-| Cells of the full core with the trace off: about 240000 | 281673, over | `make synth` |
+| Cells of the full core with the trace off: about 240000 | 286515, over | `make synth` |
 | Proofs at two threads and reduced register counts of the reservation bound, the scoreboard and commit atomicity (*Requirements*, Verification and sign-off) | 5 of 5 proofs pass on the current sources (two threads, eight registers in the register file), the fifth proving that the interrupt request flag of `eel_ctl`, on which the reservation bound's one left-out turn depends, is the valid bit of the next cycle's request. Each of the nine planted faults makes its proof fail | `make formal`, `formal/run.sh --faults` (`doc/formal.rst`) |
-| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (795 points), branches 99.9% (877 of 878; the saturation of a request age that only feeds the `IrqLatency` assertion), all 38 test-plan and 12 RTL cover points hit, on the current sources | `make coverage` (`doc/coverage.rst`) |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (807 points), branches 99.9% (901 of 902; the saturation of a request age that only feeds the `IrqLatency` assertion), all 39 test-plan and 13 RTL cover points hit, on the current sources | `make coverage` (`doc/coverage.rst`) |
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed and row 9 proved equivalent with eqy, none waived, on the current sources | `make mutants` (`doc/mutants.rst`) |
 | Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 43 of 43 runs give their expected result on the current sources (981 s with two jobs), the registered W decision, the reserved thread's interrupt entry, the entry holds of both modes, the memop hold of dynamic mode and the lock-read closed in E1 of interleaved mode included. Two of the runs set three threads and show that the memop starvation bound fails there (Known issues) | `make model` (`doc/models.rst`) |
 | Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | On the current sources 120 new programs, three of each of the twenty shapes in two campaigns, 1038 runs in both modes with control tests, overlapping AXI transfers and resets in mid-traffic, none failed. The three programs that failed in the campaign before the own-turn rule of interleaved mode (13-cycle `IrqLatency` stops of two forms fixed since) pass all their runs, the failing ones included. No run differed from the ISS, hung or showed an X. The earlier campaigns (2760, 1600 and 133 programs) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=8300000 SOAK_SEEDS=60` and `make soak SOAK_FIRST=8400000 SOAK_SEEDS=60`, the reruns with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
-| CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 82.3 minutes on the current sources from a fresh clone with an empty HOME, on eight cores shared with three layout runs and gate-level simulations; 49 minutes on two cores on the sources before the last interrupt and debug changes | `.ci/run` |
+| CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 43.2 minutes on the current sources from a fresh clone with an empty HOME, with four jobs on eight cores; 49 minutes on two cores on the sources before the last interrupt and debug changes | `.ci/run` |
 
 The four performance figures and the fairness report are those of the
 `RESULT` lines of `make test` in the last `.ci/run` on the current sources,
@@ -114,19 +114,16 @@ unit, which the layout item below does not meet.
 - Layout sign-off is not met (`make pnr`, `doc/synthesis.rst`). The unit
   budgets are kept on every path through a unit port after the clock tree,
   so that passing units add up to a core that meets setup and hold
-  (`doc/synthesis.rst`, Unit port budgets). With these constraints
-  `eel_du`, `eel_xu`, `eel_fetch_issue`, `eel_bypass` and `eel_ctl` are
-  routed with no DRC violation and meet setup and hold at both corners.
-  The layouts of `eel_sched`, `eel_flow` and `eel_fetch` at one thread were
-  started with that of `eel_ctl` and had not finished. The setup repair of
-  `eel_sched` after global routing left 9 endpoints up to 27.0 ps short at
-  WC, the worst on `perf_issue_tid_o`, so it is likely to miss setup at WC. `eel_regfile` at two threads and 16 registers has not
-  finished a layout in two attempts: the first left 15376 violations after
-  three passes of detailed routing, and the second, at a lower placement
-  density, was stopped in its first pass for lack of memory and time beside
-  other runs, after +41.4 ps of setup at WC after global routing. It needs
-  the machine to itself for several hours. `eel_fetch` and `eel_regfile`
-  are laid out at reduced sizes only.
+  (`doc/synthesis.rst`, Unit port budgets). With these constraints eight of
+  the nine layout units are routed with no DRC violation and meet setup and
+  hold at both corners. `eel_regfile` at two threads and 16 registers has
+  not finished a layout in two attempts, and no third was made: the first
+  left 15376 violations after three passes of detailed routing, and the
+  second, at a lower placement density, was stopped in its first pass for
+  lack of memory and time beside other runs, with +41.4 ps of setup at WC
+  after global routing, its best figure. It needs the machine to itself for
+  several hours. `eel_fetch` and `eel_regfile` are laid out at reduced sizes
+  only, so no layout of the full-size units exists.
 - The memop starvation bound of the specification, under which a thread
   meets the lock of another thread's new first pass at most once before one
   of its attempts finds the bank free, holds in the protocol model for two
@@ -146,11 +143,11 @@ unit, which the layout item below does not meet.
   the sources as they stand.
 - CI takes longer than its aim. The requirements aim at half an hour for
   `.ci/run` once coverage, formal and mutants are part of it, and the last
-  run on the current sources took 82.3 minutes on eight cores shared with
-  three layout runs and gate-level simulations (`.ci/run`). Most of the
-  time goes to `make coverage` (1888 s), which runs the unit suites and the
-  whole top-level suite again on instrumented builds, and to the top-level
-  suite of `make test` (1400 s, 864 results).
+  run on the current sources took 43.2 minutes with four jobs on eight
+  cores (`.ci/run`). Most of the time goes to `make coverage` (1092 s),
+  which runs the unit suites and the whole top-level suite again on
+  instrumented builds, and to the top-level suite of `make test` (883 s,
+  905 results).
 - `PC` can read with bits 1:0 set. `rte` and a loop back edge jump to ELR,
   SA0 or SA1 as written, while `jumpr` clears the two bits, so a thread whose
   ELR, SA0 or SA1 was written with them set and that is halted behind such a
@@ -158,13 +155,13 @@ unit, which the layout item below does not meet.
   The ISS does the same. This was found by reading the RTL and the ISS, and
   was not run.
 - Two units are over their cell budgets (`make synth`, `doc/synthesis.rst`).
-  `eel_fetch` has 90.2k cells against 30k: its four thread front ends take
+  `eel_fetch` has 93.1k cells against 30k: its four thread front ends take
   about 12k each (six 128-bit lines, the loop start lines and 32-bit loop
   arithmetic per thread), its nine queued pre-decoded packets about 27k, and
   it now also holds the S select and the R packet register. Reaching the
-  budget needs line storage shared by the threads. `eel_flow` has 21.5k
+  budget needs line storage shared by the threads. `eel_flow` has 21.6k
   against 15k, mostly about 3000 flops of which the running and committed
-  loop registers take 1024. The full core has 281.7k cells against about
+  loop registers take 1024. The full core has 286.5k cells against about
   240k.
 - A debug micro-op is now never doomed or removed by a redirect, so a
   debug access to a halted thread always gets its answer. The case that needs
@@ -173,7 +170,7 @@ unit, which the layout item below does not meet.
   port stayed busy for at most 3 cycles in a row, and the access was answered
   at least 13 cycles after the halted thread's last branch), and is driven only by the `eel_flow` unit testbench and
   checked by `DebugNotRemoved` and `DebugCommits` in every run.
-- Line coverage is 100% and branch coverage 877 of 878. The missed branch
+- Line coverage is 100% and branch coverage 901 of 902. The missed branch
   is the saturation of a request age that only the `IrqLatency` assertion
   reads, which no run reaches (`doc/coverage.rst`).
 - The fetch and decode fairness bound is stated in grants and checked by
@@ -194,9 +191,11 @@ unit, which the layout item below does not meet.
 - The `$isunknown` assertions on the ports cannot fail under Verilator, which
   simulates two states, so known control outputs are checked only by the
   gate-level runs in Icarus (`make gatesim`). On the current netlist six
-  runs have a verdict: `k_sad` in both modes, `c_memop_shared` in mode 0
-  and `i_irq_latency` in both modes. On the netlist of the sources before
-  the own-turn rule (277394 cells) 15 runs have a verdict. They include bank
+  runs have a verdict: `k_sad`, `c_memop_shared` and `four_threads` in both
+  modes; no interrupt or debug run was made on it. On the netlist before it
+  (281673 cells) `i_irq_latency` passed in both modes, and on the netlist of
+  the sources before the own-turn rule (277394 cells) 15 runs have a
+  verdict. They include bank
   conflicts, L2 misses in all four threads of one program, lock retries of
   several threads, `k_fir` in both modes, the
   interrupts of reserved thread 0 in mode 1 only (`i_irq_latency`, without
@@ -293,12 +292,11 @@ runs, with the tools already installed. The whole of `.ci/run` on the
 sources before the last interrupt and debug changes (736 top-level results,
 12 of them known issues), from a fresh clone with an empty HOME and pinned to
 two cores with `taskset`, took 49 minutes beside layout runs on the other
-cores of the machine. On the current sources it passed in 82.3 minutes from
-a fresh clone with an empty HOME, on eight cores shared with three layout runs
-and gate-level simulations: lint, the 8 unit suites, 864 top-level results
-passed with none failed and none known (1400 s), elab, 5 of 5 proofs,
-coverage of 795 of 795 lines and 877 of 878 branches with all 50 cover points
-hit (1888 s), and 29 mutants killed with row 9 surviving as recorded
-equivalent (785 s). It has not been timed on two cores. The longest chain of `make
+cores of the machine. On the current sources it passed in 43.2 minutes from
+a fresh clone with an empty HOME, with four jobs on eight cores: lint, the 8
+unit suites, 905 top-level results passed with none failed and none known
+(883 s), elab, 5 of 5 proofs, coverage of 807 of 807 lines and 901 of 902
+branches with all 52 cover points hit (1092 s), and 29 mutants killed with
+row 9 surviving as recorded equivalent (276 s). It has not been timed on two cores. The longest chain of `make
 test` and `make coverage` is the register file unit testbench, whose two
 configurations each build and then run 100,000 cycles one after the other.
