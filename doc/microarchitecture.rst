@@ -194,7 +194,7 @@ In interleaved mode a thread that is ready issues in every own turn. Only its
 own state and the answers to its own accesses can cost it a turn, such as a
 hazard, a wait, its write pass, the own turn after its write pass for a memop
 first pass, a park, its own interrupt or its own lock-read closed for a
-woken thread (Memops).
+waiting thread (Memops).
 ``TurnOwnerIssues`` of ``eel_sched`` asserts the rule in every simulation.
 
 Two memop holds serve the reserved thread's interrupt entry (``entry_hold``
@@ -430,14 +430,17 @@ E1 at 9 and is removed there before its write-unlock can leave.
 Two threads loop on memops to one bank in interleaved mode. Owner A issues a
 first pass at 0 (lock-read in E2 at 3) and its write micro-op at 4
 (write-unlock in E2 at 7), and the memory wakes the retried threads at 8.
-Thread B issues at 1, is retried in W at 6, and its park is seen at 7. The
-wake at 8 makes B RUNNING at 9, and its replay is pending from then on. A
-skips its own turn at 8, the first after its write pass. B re-issues in its
-own turn at 9 or 13, and until then A's next first pass (at 12) is held
-because B counts as woken, so B's access reaches E2 ahead of A's next
-lock-read. If B's packet is still in E3, W or W+1 when the wake comes (a B
-packet issued later in dynamic mode), the wake is recorded for that packet and
-counts for the hold from the next cycle, before the park is seen.
+Thread B issues at 1, its lock-read meets A's lock in E2 at 4, and B waits
+from then on. It is retried in W at 6, and its park is seen at 7. The wake at
+8 makes B RUNNING at 9, and its replay is pending from then on. A skips its
+own turn at 8, the first after its write pass. A's next first pass issues at
+12 and is in R at 13, when B still waits whether it re-issued at 9 (its
+lock-read, sent at 12, takes the bank and is in E3) or waits for its turn at
+13. So A's lock-read is closed in E1 at 14, and A joins the queue behind B. In
+dynamic mode A's first pass is held in S while B counts as woken. If B's
+packet is still in E3, W or W+1 when the wake comes (a B packet issued later
+in dynamic mode), the wake is recorded for that packet and counts for the
+hold from the next cycle, before the park is seen.
 
 Fetch and decode
 ----------------
@@ -906,50 +909,88 @@ the write-unlock merged into ``st``, so a memop packet has one record. The
 write micro-op commits nothing else, never redirects and never parks or
 faults. A step or a wait of a memop packet ends at the write micro-op's W.
 
-To bound starvation, a new memop first pass must not lock a bank ahead of a
-thread that has been woken from it and has not re-issued its parked packet.
-In dynamic mode the first pass is held in S while any other thread is woken.
-In interleaved mode it issues in its own turn, and the check is made in E1,
-where its bank is known. ``eel_sched`` keeps, for each thread, the TCM banks
-of its last requests that met another thread's lock. When a memop first pass
-issues, the banks of every other woken thread are registered for it and
-reach ``eel_du`` in E1 (``closed_banks_o``). If the lock-read touches one of
-these banks, ``eel_du`` does not send it and answers it RETRY in W itself, and
-``eel_sched`` records a wake for the packet in E2 (``lock_closed_e2_o`` of
-``eel_du``). The thread parks and replays in a later own turn, so only its own
-access costs it turns, and a first pass to another bank is never delayed.
-The rules below were each found necessary by the protocol model
-(``doc/models.rst``):
+To bound starvation, the threads that wait for a bank are served in the order
+in which they began to wait, and no memop first pass locks a bank ahead of
+them. ``eel_sched`` keeps the waiting threads as a queue: for each thread the
+TCM banks that it waits for (``wait_banks_q``) and, for each pair of threads,
+which of the two began to wait first (``older_q``).
 
-* A thread counts as woken while a wake is recorded for its packet in E3, W or
-  W+1, before the park is seen, and after that until it re-issues or commits.
-  The banks are taken when the first pass issues, so a first pass issued after
-  the woken thread's replay reaches E2 behind it.
 * A thread's access meets a lock when one of its TCM requests touches the
   bank of a lock-read that another thread sent in one of the three cycles
   before, because the lock is held until the write-unlock four cycles after
   the lock-read. ``eel_sched`` compares the banks of the data requests
-  (``dmem_req_o`` of the core) in E2 and keeps the banks of each thread's
-  last requests that met a lock, which for a woken thread are those of its
-  parked packet. A lock-read that was itself retried still counts. A lock-read
-  closed in E1 is not sent and clears the thread's banks, so two woken
-  threads never close each other's replays for ever.
-* In dynamic mode a woken thread may always re-issue its own parked memop,
-  even while another thread is woken, or two woken memop threads deadlock.
+  (``dmem_req_o`` of the core) in E2. A lock-read that was itself retried
+  still counts.
+* A thread that is not waiting joins the queue, as its youngest member, in
+  the E2 of an access that meets a lock or of a lock-read that is closed
+  (below). It waits on the banks of the requests that met the lock, or on
+  the banks that were closed to the lock-read.
+* A thread waits while the packet that joined is in E3, W, parked, woken and
+  not yet re-issued, and while its replay is in R, E1 and E2, and again
+  through E3 and W after each later attempt of the same packet. In the
+  decision cycle it still waits only if the decision parks the packet. So
+  it stops waiting when the packet commits (a memop first pass in its
+  decision cycle, before its write-unlock in the next cycle), takes an
+  exception or an interrupt, or is removed or abandoned. Its banks are then
+  cleared, and its place in the queue is lost.
+* A waiting thread keeps its place when its replay is closed again or meets
+  a lock again. When its replay sends its requests, its banks become those
+  of the requests that met a lock, or else the TCM banks of all its requests,
+  so a replay that finds the bank free keeps it until the replay's
+  lock-read is decided. A younger packet of a waiting thread that meets a
+  lock adds its banks.
+
+For the memop first pass in R, ``eel_sched`` registers the banks closed to
+it, which reach ``eel_du`` in E1 (``closed_banks_o``): the banks of every
+other waiting thread if the first pass's thread is not waiting, and of every
+other waiting thread that began to wait before it if it is. The reserved
+thread's first passes are never closed. The banks are taken from the queue
+and from the requests in E2 in the same cycle, so a lock-read in E1 sees
+every access that met a lock up to the cycle before. If the lock-read touches
+one of these banks, ``eel_du`` does not send it and answers it RETRY in W
+itself, and ``eel_sched`` records a wake for the packet in E2
+(``lock_closed_e2_o`` of ``eel_du``). The thread parks and replays in a later
+own turn, so only its own access costs it turns, and a first pass to another
+bank is never delayed. ``eel_du`` reports only that the lock-read was closed,
+so a thread that joins by a closed lock-read waits on every bank that was
+closed to it, which may include banks of other waiting threads besides its
+own. It closes later first passes to those banks too, until its replay sends
+its requests. The closing is made in both modes. The rules below were each
+found necessary by the protocol model (``doc/models.rst``):
+
+* A thread waits from the E2 of the access that met the lock, before its
+  wake and its park. Counting it only from its wake lets a first pass that
+  reaches E1 in between lock the bank after the unlock and ahead of it.
+* A closed lock-read joins the queue and keeps its place. A thread whose
+  closed lock-read left no mark could be closed at every attempt, or lose
+  the bank to every new first pass, for as long as other threads keep
+  meeting locks.
+* A waiting thread stays in the queue through the lock-read that takes the
+  bank, so the waiting threads behind it are closed, not locked out, during
+  its lock.
+* In dynamic mode a new memop first pass is also held in S while any other
+  thread is woken (a wake recorded for its packet in E3, W or the cycle
+  after W, before the park is seen, and after that until it re-issues or
+  commits). A woken thread may always re-issue its own parked memop, even
+  while another thread is woken, or two woken memop threads deadlock. The
+  hold only saves the issue slot of a first pass that would be closed.
 * A thread issues no memop first pass in its first own turn after its own
   write pass, so the unlock wake, which the memory sends in the cycle after the
   write-unlock request, reaches the woken state first.
-* The reserved thread is exempt, so its memops can starve other threads that
-  use the same bank.
+* The reserved thread is exempt from the closing, so its memops can starve
+  other threads that use the same bank. Its waits close the first passes of
+  other threads like those of any thread.
 
-With these rules, and at most two non-reserved threads using a bank, a thread
-meets the lock of another thread's new first pass at most once before one of
-its attempts finds the bank free. With three such threads the protocol model
-finds two orders that meet such a lock twice. In one, a first pass issues
-before the wake of the lock that another thread met is recorded, which the
-hold of dynamic mode does not see either. In the other, a thread whose replay
-was closed has no banks when a third thread's new first pass issues. The
-model finds no deadlock and no livelock with three threads.
+With these rules a non-reserved thread meets the lock of another thread's new
+first pass at most once before one of its attempts finds the bank free, for
+any number of threads. After it joins the queue, every lock-read that reaches
+E1 and touches its bank is closed, unless it is the reserved thread's or that
+of a thread ahead of it in the queue. A thread ahead of it is served once, and
+its next first pass joins behind it. So in one wait a thread meets the locks
+of at most ``NUM_THREADS`` - 1 other non-reserved threads, each once. A memop
+replay behind a thread that holds the bank is closed and meets no lock. Only
+a load or store, which is never closed, meets the locks of the threads ahead
+of it.
 
 Interrupts and debug access
 ---------------------------
