@@ -96,11 +96,24 @@ module eel_sched
   thread_vec_t                    entry_wait_d;
   thread_vec_t                    write_due;
   thread_vec_t                    woken;
-  bank_mask_t    [MaxThreads-1:0] met_banks_q;
   bank_mask_t    [MaxThreads-1:0] met_banks;
-  bank_mask_t    [MaxThreads-1:0] closed_banks_q;
-  bank_mask_t    [MaxThreads-1:0] closed_banks;
+  bank_mask_t    [MaxThreads-1:0] sent_banks;
   thread_vec_t                    sent;
+  thread_vec_t                    closed;
+
+  // queue of threads waiting for a bank
+  bank_mask_t    [MaxThreads-1:0] wait_banks_q;
+  bank_mask_t    [MaxThreads-1:0] wait_banks_d;
+  thread_vec_t   [MaxThreads-1:0] older_q;
+  thread_vec_t   [MaxThreads-1:0] older_d;
+  thread_vec_t                    wait_live;
+  thread_vec_t                    waiting;
+  logic          [ NumStages-1:0] wait_st_q;
+  logic          [ NumStages-1:0] wait_st_d;
+  logic                           wait_dec_q;
+  bank_mask_t                     closed_r;
+  bank_mask_t                     closed_e1_q;
+  bank_mask_t                     closed_e2_q;
   logic          [2:0]            lock_valid_q;
   tid_t          [2:0]            lock_tid_q;
   logic          [2:0][2:0]       lock_bank_q;
@@ -271,11 +284,10 @@ module eel_sched
     end
   end
 
-  // woken as the memop hold and the closed banks see it
+  // woken as the memop hold of dynamic mode sees it
   // A thread counts as woken from the cycle its wake is recorded for a packet
   // in E3, W or the cycle after W, before the park is seen, until it
-  // re-issues or commits. Missing the early wake lets an owner lock the word
-  // again ahead of the woken thread.
+  // re-issues or commits.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
       woken[t] = replay[t] ||
@@ -286,19 +298,17 @@ module eel_sched
     end
   end
 
-  // banks on which accesses met another thread's lock
+  // data requests in E2
   // A lock-read holds its bank until the write-unlock four cycles later, so a
   // TCM request of another thread in the three cycles between meets the lock
-  // if it touches that bank. The thread's last requests decide, which for a
-  // woken thread are those of its parked packet. A retried lock-read still
-  // counts as a lock. A lock-read closed by eel_du is not sent, counts as the
-  // thread's last request and clears its banks.
+  // if it touches that bank. A retried lock-read still counts as a lock.
   always_comb begin
     lock_now      = 1'b0;
     lock_now_tid  = '0;
     lock_now_bank = '0;
     sent          = '0;
     met_banks     = '0;
+    sent_banks    = '0;
     for (int p = 0; p < NumPorts; p++) begin
       logic [2:0] first;
       logic [2:0] last;
@@ -315,6 +325,10 @@ module eel_sched
       end
       if (dmem_req_i[p].valid) begin
         sent[dmem_req_i[p].tid] = 1'b1;
+        if (tcm) begin
+          sent_banks[dmem_req_i[p].tid][first] = 1'b1;
+          sent_banks[dmem_req_i[p].tid][last]  = 1'b1;
+        end
         for (int k = 0; k < 3; k++) begin
           if (tcm && lock_valid_q[k] && lock_tid_q[k] != dmem_req_i[p].tid &&
               (lock_bank_q[k] == first || lock_bank_q[k] == last)) begin
@@ -324,53 +338,102 @@ module eel_sched
         end
       end
     end
-    if (lock_closed_i != '0) begin
-      sent[tid_q[StE2]] = 1'b1;
-    end
     for (int t = 0; t < MaxThreads; t++) begin
+      closed[t]     = lock_closed_i != '0 && tid_q[StE2] == tid_t'(t);
       head_memop[t] = head_sum_i[t].has_memop;
     end
   end
 
-  // banks closed to a memop first pass
-  // The banks of the other woken threads are taken per thread and registered
-  // on the grant of the thread's first pass, which keeps the S select off
-  // their path. A thread has at most one first pass between S and E1.
+  // waiting threads
+  // A thread waits while the packet that met a lock or had its lock-read
+  // closed is in flight, parked or woken, and while its replay is in flight.
+  // A replay that is decided without a park ends the wait, which for a memop
+  // first pass is the cycle before its write-unlock.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
-      closed_banks[t] = '0;
-      if (!sched_cfg_i.dynamic &&
-          !(sched_cfg_i.resv_en && sched_cfg_i.resv_tid == tid_t'(t))) begin
+      wait_live[t] = state[t] == TS_PARKED || replay[t] ||
+                     (dec_valid_q && dec_tid_q == tid_t'(t) && wait_dec_q &&
+                      wdec_i.valid && wdec_i.park);
+      for (int s = 0; s < NumStages; s++) begin
+        wait_live[t] |= valid_q[s] && tid_q[s] == tid_t'(t) && wait_st_q[s];
+      end
+      waiting[t] = wait_live[t] && wait_banks_q[t] != '0;
+    end
+  end
+
+  // A thread joins the queue as its youngest member. A replay that sends its
+  // requests takes their banks, which drops the other banks that a closed
+  // lock-read left it, and a younger packet of the thread only adds banks.
+  always_comb begin
+    older_d = older_q;
+    for (int t = 0; t < MaxThreads; t++) begin
+      logic replay_e2;
+
+      replay_e2       = valid_q[StE2] && tid_q[StE2] == tid_t'(t) && wait_st_q[StE2];
+      wait_banks_d[t] = wait_live[t] ? wait_banks_q[t] : '0;
+      if (closed[t]) begin
+        wait_banks_d[t] = waiting[t] ? wait_banks_q[t] : closed_e2_q;
+      end else if (sent[t] && met_banks[t] != '0) begin
+        wait_banks_d[t] = waiting[t] && !replay_e2 ? wait_banks_q[t] | met_banks[t] :
+                                                     met_banks[t];
+      end else if (sent[t] && replay_e2 && waiting[t]) begin
+        wait_banks_d[t] = sent_banks[t];
+      end
+
+      if ((closed[t] || (sent[t] && met_banks[t] != '0)) && !waiting[t]) begin
         for (int u = 0; u < MaxThreads; u++) begin
-          if (u != t && woken[u]) begin
-            closed_banks[t] |= met_banks_q[u];
-          end
+          older_d[u][t] = (u != t);
+          older_d[t][u] = 1'b0;
         end
       end
     end
   end
 
-  assign closed_banks_o = valid_q[StE1] && first_q[StE1] ? closed_banks_q[tid_q[StE1]] : '0;
+  // banks closed to the memop first pass in R
+  // Taken from the queue and from the requests of this cycle, so that the
+  // lock-read in E1 sees every access that met a lock up to the cycle before.
+  // Only the threads ahead of it in the queue close it, and the reserved
+  // thread is never closed.
+  always_comb begin
+    tid_t r;
+    tid_t e;
+
+    r        = tid_q[StR];
+    e        = tid_q[StE2];
+    closed_r = '0;
+    for (int u = 0; u < MaxThreads; u++) begin
+      if (tid_t'(u) != r && waiting[u] && (older_q[u][r] || !waiting[r])) begin
+        closed_r |= wait_banks_q[u];
+      end
+    end
+    if (e != r && sent[e] && (waiting[e] ? older_q[e][r] || !waiting[r] : !waiting[r])) begin
+      closed_r |= met_banks[e];
+    end
+    if (!valid_q[StR] || !first_q[StR] ||
+        (sched_cfg_i.resv_en && sched_cfg_i.resv_tid == r)) begin
+      closed_r = '0;
+    end
+  end
+
+  assign closed_banks_o = valid_q[StE1] && first_q[StE1] ? closed_e1_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      met_banks_q    <= '0;
-      closed_banks_q <= '0;
-      lock_valid_q   <= '0;
-      lock_tid_q     <= '0;
-      lock_bank_q    <= '0;
+      wait_banks_q <= '0;
+      older_q      <= '0;
+      closed_e1_q  <= '0;
+      closed_e2_q  <= '0;
+      lock_valid_q <= '0;
+      lock_tid_q   <= '0;
+      lock_bank_q  <= '0;
     end else begin
+      wait_banks_q <= wait_banks_d;
+      older_q      <= older_d;
+      closed_e1_q  <= closed_r;
+      closed_e2_q  <= closed_banks_o;
       lock_valid_q <= {lock_valid_q[1:0], lock_now};
       lock_tid_q   <= {lock_tid_q[1:0], lock_now_tid};
       lock_bank_q  <= {lock_bank_q[1:0], lock_now_bank};
-      for (int t = 0; t < MaxThreads; t++) begin
-        if (sent[t]) begin
-          met_banks_q[t] <= met_banks[t];
-        end
-        if (grant[t] && head_sum[t].has_memop) begin
-          closed_banks_q[t] <= closed_banks[t];
-        end
-      end
     end
   end
 
@@ -583,6 +646,17 @@ module eel_sched
     end
   end
 
+  // packets of waiting threads
+  // The replay of a waiting thread is marked at its issue, and a packet leaves
+  // E2 marked when it met a lock, had its lock-read closed or was marked.
+  always_comb begin
+    wait_st_d[StR] = issue && replay[sel_tid];
+    for (int s = StE1; s < NumStages; s++) begin
+      wait_st_d[s] = wait_st_q[s-1];
+    end
+    wait_st_d[StE3] = wait_st_q[StE2] || lock_closed_i != '0 || met_banks[tid_q[StE2]] != '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q     <= '0;
@@ -590,6 +664,8 @@ module eel_sched
       wait_q      <= '0;
       first_q     <= '0;
       mwr_q       <= '0;
+      wait_st_q   <= '0;
+      wait_dec_q  <= 1'b0;
       irq_st_q    <= '0;
       dbg_st_q    <= '0;
       dec_valid_q <= 1'b0;
@@ -606,6 +682,8 @@ module eel_sched
       wait_q        <= wait_d;
       first_q       <= first_d;
       mwr_q         <= mwr_d;
+      wait_st_q     <= wait_st_d;
+      wait_dec_q    <= wait_st_q[StW];
       irq_st_q[StR] <= !write_slot && op_slot && !dbg_slot;
       for (int s = StE1; s < NumStages; s++) begin
         irq_st_q[s] <= irq_st_q[s-1];
