@@ -238,6 +238,15 @@ bank are served as usual. Note that the core holds a lock for exactly five
 cycles (from the lock-read to the write-unlock), so the lock is never held
 across an idle owner.
 
+The core does not send the lock-read of a memop to a bank for which another
+thread waits ahead of it. A thread waits for a bank from its request that is
+answered RETRY on that bank while another thread holds the lock, or from its
+own lock-read that the core held back, until the packet commits or is
+abandoned, and the threads that wait for a bank are served in the order in
+which they began to wait (Microarchitecture, Memops). The packet whose
+lock-read is held back parks and replays without a RETRY answer or a wake.
+The reserved thread's lock-reads are never held back.
+
 Wake
 ~~~~
 
@@ -401,7 +410,8 @@ Global registers
    * - 0x028
      - RETRIES
      - RO
-     - Packets that parked
+     - Packets that parked, including packets whose lock-read the core held
+       back (Memops)
    * - 0x02C
      - PERF_CLEAR
      - WO

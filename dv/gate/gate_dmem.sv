@@ -437,7 +437,7 @@ module gate_dmem
           lock_valid[bank] = 1'b0;
           stat_unlocks++;
           for (int t = 0; t < MaxThreads; t++) begin
-            if (lock_waiters[bank][t]) schedule_wake(tid_t'(t), cycle + longint'(pick(1, 3)));
+            if (lock_waiters[bank][t]) schedule_wake(tid_t'(t), cycle + 1);
           end
           lock_waiters[bank] = '0;
         end

@@ -436,7 +436,7 @@ module tb_dmem
           automatic int unsigned bank = bank_of_row(req[p].addr >> 3);
           lock_valid[bank] = 1'b0;
           for (int t = 0; t < MaxThreads; t++) begin
-            if (lock_waiters[bank][t]) schedule_wake(tid_t'(t), now + longint'(pick(1, 3)));
+            if (lock_waiters[bank][t]) schedule_wake(tid_t'(t), now);
           end
           lock_waiters[bank] = '0;
         end
