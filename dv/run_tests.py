@@ -109,8 +109,10 @@ RESET_RUNS = [
 ]
 RESET_CASES = ("rand_", "store_l2")
 
-# reset between the two passes of a memop, after its lock-read was answered OK
+# reset between the two passes of a memop, after its lock-read was answered OK, also run by
+# every case with lock_wait so that its check starts again at the reset
 LOCK_RESET_CASE = "c_memop_shared"
+LOCK_WAIT_KEY_RE = re.compile(r"\s*\.config\s+lock_wait=")
 LOCK_RESET_EXTRA = ("+reset_on_lock=1",)
 LOCK_RESET_RUNS = [
     Run(0, 61, 5, 5, 0, reset_at=20, extra=LOCK_RESET_EXTRA),
@@ -483,7 +485,7 @@ CONFIG_KEYS = {"check", "seed", "mask_store", "mask_reg", "expect_word", "modes"
                "debug", "debug_write", "expect_abandon", "issue_gap", "progress", "resv",
                "max_cycles", "vector", "step", "expect_wakes", "error_beats_retry",
                "resume", "resv_interval", "perf_clear", "halt_mask", "turn_interval",
-               "owed_entries"}
+               "owed_entries", "lock_wait"}
 
 
 def case_modes(config):
@@ -1084,6 +1086,111 @@ def timing_problems(config, config_run, timed_log):
     return problems
 
 
+PORT_ANSWER_RE = re.compile(r"(\d+) T(\d+) p\d (read|write|lock|unlock) ([0-9a-f]{8}) ([bhwd]) "
+                            r"(ok|retry|error)")
+PORT_NOTE_RE = re.compile(r"\d+ (?:wake T\d+|reset)")
+TCM_BYTES = 0x40000
+BANK_BYTES = 8
+BANKS = 8
+
+
+def touched_banks(address, size):
+    last = address + STORE_BYTES[size] - 1
+    if last >= TCM_BYTES:
+        return []
+    return sorted({address // BANK_BYTES % BANKS, last // BANK_BYTES % BANKS})
+
+
+def reserved_thread(config, config_run):
+    resv = config.get("resv")
+    for item in config_run.extra:
+        if item.startswith("+resv="):
+            resv = item.split("=", 1)[1]
+    return None if resv is None else parse_number(resv)
+
+
+# Waits for a locked bank, from the port log alone. A wait of thread T on bank B starts when an
+# access of T that touches B is answered RETRY while another thread holds the lock of B, and
+# ends when an access of T that touches B is answered OK. Every hold of another non-reserved
+# thread that retried T in the wait counts once, and it counts as new when its owner's previous
+# lock-read at the port was not answered RETRY. A lock-read closed in the core never reaches the
+# port, so the replay behind it counts as new. Lines are in answer order, which is request order,
+# so every lock-read is seen before the requests that it can retry.
+def lock_wait_problems(config, config_run, port_log):
+    if "lock_wait" not in config:
+        return [], ""
+    new_text, _, all_text = config["lock_wait"].partition(":")
+    new_bound = None if new_text.strip() == "*" else parse_number(new_text)
+    all_bound = parse_number(all_text)
+    reserved = reserved_thread(config, config_run)
+    if not port_log.exists():
+        return [f"lock_wait: no port log {port_log.name}"], ""
+    locks = {}
+    fresh = {}
+    waits = {}
+    answers = 0
+    started = 0
+    most_new = 0
+    most_all = 0
+    over = []
+    for row in port_log.read_text().splitlines():
+        if PORT_NOTE_RE.fullmatch(row):
+            if row.endswith(" reset"):
+                locks.clear()
+                fresh.clear()
+                waits.clear()
+            continue
+        match = PORT_ANSWER_RE.fullmatch(row)
+        if not match:
+            return [f"lock_wait: unparsed line in {port_log.name}: '{row}'"], ""
+        answers += 1
+        cycle, tid = int(match.group(1)), int(match.group(2))
+        kind, code = match.group(3), match.group(6)
+        banks = touched_banks(int(match.group(4), 16), match.group(5))
+        for bank in banks:
+            owner = locks.get(bank)
+            if code == "ok":
+                waits.pop((tid, bank), None)
+                continue
+            if code != "retry" or owner is None or owner[0] == tid:
+                continue
+            wait = waits.get((tid, bank))
+            if wait is None:
+                wait = waits[(tid, bank)] = {"start": cycle, "holds": {}, "over": False}
+                started += tid != reserved
+            if owner[0] != reserved:
+                wait["holds"][owner[:2]] = owner[2]
+            if tid == reserved:
+                continue
+            new = sum(wait["holds"].values())
+            total = len(wait["holds"])
+            most_new = max(most_new, new)
+            most_all = max(most_all, total)
+            if wait["over"] or ((new_bound is None or new <= new_bound) and total <= all_bound):
+                continue
+            wait["over"] = True
+            holds = ", ".join(f"T{holder} from {since}" + (" new" if is_new else "")
+                              for (holder, since), is_new in wait["holds"].items())
+            over.append(f"lock_wait: T{tid} waiting on bank {bank} from cycle {wait['start']} "
+                        f"was retried at cycle {cycle} by {new} new and {total} counted holds, "
+                        f"bound {new_text.strip()}:{all_bound}, holds of {holds}")
+        if kind == "lock":
+            if code == "ok":
+                for bank in banks:
+                    locks[bank] = (tid, cycle, fresh.get(tid, True))
+            fresh[tid] = code != "retry"
+        elif kind == "unlock":
+            for bank in banks:
+                if locks.get(bank, (None,))[0] == tid:
+                    del locks[bank]
+    summary = f"lock_wait waits={started} most={most_new}:{most_all}"
+    if answers == 0:
+        return [f"lock_wait: the port log {port_log.name} holds no answered request"], summary
+    if len(over) > 1:
+        over = [over[0] + f" (first of {len(over)} waits over the bound)"]
+    return over, summary
+
+
 def kernel_check(log, image):
     code, text = run([sys.executable, str(KERNEL_CHECK), str(log), str(image)])
     if code == 0:
@@ -1384,8 +1491,11 @@ def run_case(job, runs, tb_bin, iss_bin):
         timed_log = work / f"rtl_{tag}.tlog"
         line_log = work / f"rtl_{tag}.irq"
         memory_dump = work / f"rtl_{tag}.mem"
+        port_log = work / f"rtl_{tag}.port"
         cmd = [str(tb_bin), f"+dir={image}", f"+log={rtl_log}", f"+tlog={timed_log}",
                f"+dmem_dump={memory_dump}"]
+        if "lock_wait" in config:
+            cmd.append(f"+port_log={port_log}")
         if replay:
             cmd.append(f"+irq_log={line_log}")
         cmd += config_run.plusargs()
@@ -1477,6 +1587,8 @@ def run_case(job, runs, tb_bin, iss_bin):
         problems += timing_problems(config, config_run, timed_log)
         problems += turn_problems(config, config_run, timed_log, image)
         problems += owed_problems(config, config_run, timed_log, line_log)
+        waited, wait_summary = lock_wait_problems(config, config_run, port_log)
+        problems += waited
         problems += park_problems(timed_log, text, "perf_clear" in config)
         control = config.get("ctl", "")
         for item in config_run.extra:
@@ -1503,7 +1615,8 @@ def run_case(job, runs, tb_bin, iss_bin):
         if problems:
             results.append(Row(name, label, False, detail, tuple(problems)))
         else:
-            results.append(Row(name, label, True, f"cycles={cycles}"))
+            results.append(Row(name, label, True, " ".join(
+                item for item in (f"cycles={cycles}", wait_summary) if item)))
             finished.append(CaseRun(name, config_run, image, timed_log, text))
         if cycle_row:
             results.append(cycle_row)
@@ -1930,7 +2043,8 @@ def case_runs(job, quick, measure_only):
     runs = list(FULL_RUNS)
     if any(name.startswith(prefix) for prefix in RESET_CASES):
         runs += RESET_RUNS
-    if name == LOCK_RESET_CASE:
+    if name == LOCK_RESET_CASE or any(LOCK_WAIT_KEY_RE.match(row)
+                                      for row in job.case.read_text().splitlines()):
         runs += LOCK_RESET_RUNS
     if any(name.startswith(prefix) for prefix in CONTROL_CASES):
         runs += CONTROL_RUNS

@@ -106,6 +106,8 @@ module tb_eel_core
   int unsigned                  spurious = 0;
   longint                       max_cycles = 0;
   string                        timed_log_path = "";
+  string                        port_log_path = "";
+  int                           port_fd = 0;
   int                           resv = -1;
   int unsigned                  inject_threads = 32'hf;
   longint                       reset_at = 0;
@@ -325,6 +327,45 @@ module tb_eel_core
       closed_stage2_q <= closed_stage1_q;
       closed_tid1_q   <= u_core.pipe[StE2].tid;
       closed_tid2_q   <= closed_tid1_q;
+    end
+  end
+
+  // data port log, for the lock_wait check of the runner
+  function automatic string port_kind(dmem_req_t req);
+    if (req.lock) return "lock";
+    if (req.unlock) return "unlock";
+    return req.we ? "write" : "read";
+  endfunction
+
+  function automatic string size_name(mem_size_e size);
+    case (size)
+      SZ_B: return "b";
+      SZ_H: return "h";
+      SZ_W: return "w";
+      default: return "d";
+    endcase
+  endfunction
+
+  function automatic string code_name(rsp_code_e code);
+    case (code)
+      RSP_OK: return "ok";
+      RSP_RETRY: return "retry";
+      default: return "error";
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (port_fd != 0 && rst_n) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (req_stage2_q[p].valid && dmem_rsp[p].valid) begin
+          $fdisplay(port_fd, "%0d T%0d p%0d %s %08h %s %s", cycle, req_stage2_q[p].tid, p,
+                    port_kind(req_stage2_q[p]), req_stage2_q[p].addr,
+                    size_name(req_stage2_q[p].size), code_name(dmem_rsp[p].code));
+        end
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (dmem_wake[t]) $fdisplay(port_fd, "%0d wake T%0d", cycle, t);
+      end
     end
   end
 
@@ -633,6 +674,7 @@ module tb_eel_core
       reset_hit = 1;
       reset_armed = 0;
       u_trace.close();
+      if (port_fd != 0) $fdisplay(port_fd, "%0d reset", cycle);
     end
   end
 
@@ -800,6 +842,10 @@ module tb_eel_core
     void'($value$plusargs("swake=%d", spurious));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("tlog=%s", timed_log_path));
+    if ($value$plusargs("port_log=%s", port_log_path)) begin
+      port_fd = $fopen(port_log_path, "w");
+      if (port_fd == 0) tb_error($sformatf("cannot open %s", port_log_path));
+    end
     void'($value$plusargs("resv=%d", resv));
     void'($value$plusargs("inject_threads=%h", inject_threads));
     void'($value$plusargs("reset_at=%d", reset_at));
@@ -906,6 +952,7 @@ module tb_eel_core
     int reported;
     reported = tb_reported_errors();
     u_trace.close();
+    if (port_fd != 0) $fclose(port_fd);
     if (passed && reported == 0) begin
       $display("TB PASS cycles=%0d", cycle - run_start);
     end else if (passed) begin
