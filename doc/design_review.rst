@@ -99,10 +99,14 @@ endpoint is missing, and it reports the slack of each without failing on it.
      - Two threads increment one word with memops, and the woken thread's
        replay always meets the bank locked again.
      - medium
-     - New memop first passes are held while another thread is woken and has
-       not re-issued. The reserved thread is exempt.
-     - ``c_memop_two_loops`` in both modes with a bound per iteration, and
-       the protocol model run ``protocol_no_hold``. ``c_memop_shared``,
+     - Threads that wait for a bank are served in the order in which they
+       began to wait. A memop lock-read is closed in E1 on the banks of the
+       waiting threads ahead of it, in both modes, and dynamic mode also
+       holds a new memop first pass in S while another thread is woken. The
+       reserved thread is never closed.
+     - ``c_memop_two_loops`` in both modes with a bound per iteration, the
+       ``c_memop_queue_`` cases with the ``lock_wait`` bound, and the
+       protocol model run ``protocol_no_hold``. ``c_memop_shared``,
        ``c_memop_back_to_back`` and ``c_memop_all_threads`` reach the case
        but only have to finish within the cycle watchdog, which a thread
        that is held back for a while still does.
@@ -219,9 +223,10 @@ their RTL was written. Rows 17 to 21 are the faults found.
        it would still be off at the owner's next memop turn, and the retried
        thread would starve.
      - high
-     - The hold counts a thread as woken from the cycle its wake is recorded
-       for a packet in E3 or W. In interleaved mode it counts only a thread
-       whose parked access met another thread's lock.
+     - The hold of dynamic mode counts a thread as woken from the cycle its
+       wake is recorded for a packet in E3 or W. A thread waits for the bank,
+       and closes the lock-reads behind it, from the E2 of its access that
+       met the lock, in both modes.
      - ``c_memop_two_loops`` in both modes with a bound per iteration, and the
        protocol model runs ``protocol`` and ``protocol_hold_registered``
    * - 19
@@ -424,8 +429,8 @@ run.
      - high
      - In interleaved mode an entry micro-op takes only its own thread's
        turn, and no memop first pass is held in S for another thread. Its
-       lock-read is closed in E1 only when it touches a bank on which a
-       woken thread met a lock. The reserved thread holds its own memop first
+       lock-read is closed in E1 only when it touches a bank for which a
+       thread ahead of it in the queue of waiting threads waits. The reserved thread holds its own memop first
        pass in the cycle before its request arrives, which keeps the 12-cycle
        bound with the micro-op in its own turn, and keeps that request until
        its micro-op is sent. Dynamic mode keeps the use of unused turns and
@@ -434,6 +439,7 @@ run.
        ``t_turn_memop_starve``, ``t_turn_memop_bank`` and
        ``t_turn_lock_meet`` (per-turn check ``turn_interval``), the
        ``i_irq_pulse_`` cases (``turn_interval`` and ``owed_entries``),
-       ``c_memop_closed_bank`` for the starvation bound, the ``eel_sched``
+       ``c_memop_closed_bank`` and the ``c_memop_queue_`` cases for the
+       starvation bound, the ``eel_sched``
        unit cases, the assertions ``TurnOwnerIssues``, ``EntryOwnTurn`` and
        ``ResvHeldEntry``, and ``IrqLatency`` in every run.

@@ -47,10 +47,10 @@ thread's interrupt-vector packet or a micro-op into its R register.
 |---|---|---|
 | Packets of one to four words, duplex subinstructions, right-aligned slot rule, every illegal-packet rule (a predicate writer conditional on a `.new` predicate included) | `eel_fetch` | `duplex`, `illegal`, `c_base_dest_illegal`, `c_new_chain_illegal`, `c_implicit_write_illegal`, random programs |
 | Per-thread queues of pre-decoded packets with retry and error handling, the S select and R register behind the grant of `eel_sched`, opcode decode in R, loop back-edge prediction, loop-0 buffer, loop start lines, fair fetch and decode arbitration | `eel_fetch` | `hwloop`, `loop_threads`, `c_loop_lines`, `fetch_error`; line refetches in the fetch unit tests `loop`, `longloop` and `looperr`; fairness by the assertions `FeFetchFair` and `FeDecodeFair` in every run (`m_fetch_fair` only reports the waits) |
-| Interleaved and dynamic issue, reservation, scoreboard, park and wake on the registered W decision, memop starvation hold of dynamic mode, banks closed to the lock-read of a memop first pass in interleaved mode | `eel_sched` | every case in both modes, `m_dyn_chain`, `m_resv`, `c_resv_loop_reg`, `c_mode_switch_park`, `c_memop_behind_fault`, `c_memop_two_loops`, `c_grant_redirect`, `c_grant_mode_switch`, `t_turn_entry`, `t_turn_resv_next`, `t_turn_resv_hold`, `t_turn_memop_starve`, `t_turn_memop_bank`, `t_turn_lock_meet`, `c_memop_closed_bank` |
+| Interleaved and dynamic issue, reservation, scoreboard, park and wake on the registered W decision, memop starvation hold of dynamic mode, the queue of threads that wait for a bank and the lock-read closed in E1 for the threads ahead of it in both modes | `eel_sched` | every case in both modes, `m_dyn_chain`, `m_resv`, `c_resv_loop_reg`, `c_mode_switch_park`, `c_memop_behind_fault`, `c_memop_two_loops`, `c_grant_redirect`, `c_grant_mode_switch`, `t_turn_entry`, `t_turn_resv_next`, `t_turn_resv_hold`, `t_turn_memop_starve`, `t_turn_memop_bank`, `t_turn_lock_meet`, `c_memop_closed_bank`, `c_memop_queue_*` (the `lock_wait` bound on the holds that a waiting thread meets) |
 | 4 x 32 x 32-bit registers with pairs, P0 to P3, M0, M1, CS0, CS1, USR, HIST, bypass and atomic commit | `eel_regfile` | every case |
 | ALU32 in every slot; SIMD, multiplies, dot product, sliding-window FIR, complex multiply, LMS multiply-accumulate, SAD, ACS with HIST in X0 and X1 | `eel_xu`, `eel_alu32` | `alu32`, `xu`, `c_acs_x0`, the six kernels `k_*` |
-| Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops, a lock-read closed for the bank of a woken thread | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*` (`c_memop_closed_bank` included), `c_fault_entry_clear`, `c_replay_other_thread` |
+| Address generation in every mode (circular and bit-reversed included), loads and stores of every size, unaligned doublewords, replay entries, memops, a lock-read closed for the bank of a waiting thread | `eel_du` | `mem_modes`, `unaligned_d`, `c_circ_wide`, `memop`, `c_memop_*` (`c_memop_closed_bank` and `c_memop_queue_*` included), `c_fault_entry_clear`, `c_replay_other_thread` |
 | Conditions and one-level `.new` predicates, branches, compare-and-jump, two loop levels, precise exceptions, trap and rte, wait, commit trace (with `TRACE` set) | `eel_flow` | `pred_new`, `c_new_disabled_producer`, `c_pred_new_disabled`, `flow`, `c_loop_end_branch`, `trap`, `misalign`, `data_error`, `c_error_beats_retry` |
 | Interrupt routing and priority, wait and resume, wake by a pulse too short to be taken, the reserved thread's vector buffer, entry cancelled by a cleared IE, the reserved thread's request kept for the own turn that its entry hold took | `eel_ctl`, `eel_sched`, `eel_flow`, `eel_fetch` | `i_irq_*` (`i_irq_cancel`, `i_irq_wake_pulse`, `i_irq_dropped_line_park`, `i_irq_wait_line_drop`, `i_irq_wait_rise_held`, `i_irq_wait_rise_drop`, `i_irq_wait_rise_short` and `i_irq_wait_memop` included), `i_grant_vector_evb`, `i_grant_vector_axi`, `i_grant_vector_writepass`, `i_grant_vector_loop`, `i_grant_entry_memop`, `i_grant_vector_memop`, `i_irq_register_jump`, `i_irq_branch_parks`, `i_irq_park_sweep`, `i_irq_branch_doomed`, `i_irq_redirect_sweep`, `i_irq_redirect_spacing`, `a_irq_route`, `a_irq_route_busy`, `i_irq_pulse_sweep`, `i_irq_pulse_sweep_busy`, `i_irq_pulse_owed` |
 | AXI4-Lite control port: thread start, halt, resume, step, debug window, performance counters, one read and one write at a time | `eel_ctl` | `a_step`, `a_resume`, `a_debug_regs`, `a_debug_sched`, `a_grant_debug_memop`, `a_perf_clear`, `d_dbg_redir_halt`, `d_dbg_redir_step`, `d_dbg_redir_resv_irq`, `d_dbg_halt_access`, `d_dbg_halt_access_owed`, `d_dbg_halt_access_resv`, `d_dbg_resp_held`, `a_state_halt_pending`, the window accesses right behind a start or step in the `eel_ctl` unit testbench, halt and mode-change runs, second-transfer runs of the `a_` cases, error responses and every performance counter in every run |
