@@ -124,17 +124,6 @@ unit, which the layout item below does not meet.
   after global routing, its best figure. It needs the machine to itself for
   several hours. `eel_fetch` and `eel_regfile` are laid out at reduced sizes
   only, so no layout of the full-size units exists.
-- The memop starvation bound of the specification, under which a thread
-  meets the lock of another thread's new first pass at most once before one
-  of its attempts finds the bank free, holds in the protocol model for two
-  non-reserved threads on a bank but not for three (`make model`,
-  `doc/models.rst`, Three threads). The model finds two orders in
-  interleaved mode. In one, a first pass issues before the wake of the lock
-  that another thread met is recorded, a gap that the hold of dynamic mode
-  shares. In the other, a thread whose replay was closed has no banks when a
-  third thread's new first pass issues. The model finds no deadlock or
-  livelock with three threads, so the wait stays finite. No RTL test
-  reproduces either order.
 - The RTL is not formatted with Verible. `verible-verilog-format --verify`
   with its default options (no flags file is kept) would change 17 of the
   28 files of `rtl/`, about 1400 lines, most of them in `eel_core.sv`,
