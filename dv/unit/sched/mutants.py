@@ -6,7 +6,7 @@ import sys
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
-RTL = ROOT / "rtl"
+RTL = pathlib.Path(os.environ.get("SCHED_MUTANT_RTL", ROOT / "rtl"))
 BUILD = pathlib.Path(os.environ.get("SCHED_MUTANT_BUILD", ROOT / "build" / "sched" / "mut"))
 JOBS = os.environ.get("SCHED_MUTANT_JOBS", "2")
 
@@ -36,10 +36,29 @@ MUTANTS = {
                         "((|others || after_write_q[t]) &&"),
     "hold_on_any_wake": ("eel_sched_issue.sv", "others = sched_cfg_i.dynamic ? woken_i : '0;",
                          "others = woken_i;"),
-    "no_closed_banks": ("eel_sched.sv", "closed_banks[t] |= met_banks_q[u];", "closed_banks[t] |= '0;"),
+    "close_any_order": ("eel_sched.sv", "if (tid_t'(u) != r && waiting[u] && (older_q[u][r] || !waiting[r])) begin",
+                        "if (tid_t'(u) != r && waiting[u]) begin"),
+    "closed_not_queued": ("eel_sched.sv", "wait_banks_d[t] = waiting[t] ? wait_banks_q[t] : closed_e2_q;",
+                          "wait_banks_d[t] = waiting[t] ? wait_banks_q[t] : '0;"),
+    "no_same_cycle": ("eel_sched.sv", "      closed_r |= met_banks[e];\n", "      closed_r |= '0;\n"),
+    "same_cycle_any_order": ("eel_sched.sv",
+                             "if (e != r && sent[e] && (waiting[e] ? older_q[e][r] || !waiting[r] : !waiting[r])) begin",
+                             "if (e != r && sent[e]) begin"),
+    "wait_ends_at_lock": ("eel_sched.sv",
+                          "wait_st_d[StE3] = wait_st_q[StE2] || lock_closed_i != '0 || met_banks[tid_q[StE2]] != '0;",
+                          "wait_st_d[StE3] = lock_closed_i != '0 || met_banks[tid_q[StE2]] != '0;"),
+    "wait_from_park": ("eel_sched.sv",
+                       "wait_st_d[StE3] = wait_st_q[StE2] || lock_closed_i != '0 || met_banks[tid_q[StE2]] != '0;",
+                       "wait_st_d[StE3] = wait_st_q[StE2];"),
+    "resv_closed": ("eel_sched.sv", "        (sched_cfg_i.resv_en && sched_cfg_i.resv_tid == r)) begin",
+                    "        1'b0) begin"),
+    "join_not_youngest": ("eel_sched.sv", "          older_d[u][t] = (u != t);", "          older_d[u][t] = 1'b0;"),
+    "replay_keeps_banks": ("eel_sched.sv", "        wait_banks_d[t] = sent_banks[t];",
+                           "        wait_banks_d[t] = wait_banks_q[t];"),
+    "younger_replaces_banks": ("eel_sched.sv", "wait_banks_d[t] = waiting[t] && !replay_e2 ? wait_banks_q[t] | met_banks[t] :",
+                               "wait_banks_d[t] = waiting[t] && !replay_e2 ? met_banks[t] :"),
     "closed_not_woken": ("eel_sched.sv", "<= wake_i[tid_q[StE2]] || lock_closed_i != '0;",
                          "<= wake_i[tid_q[StE2]];"),
-    "closed_keeps_banks": ("eel_sched.sv", "      sent[tid_q[StE2]] = 1'b1;\n", ""),
     "entry_in_any_turn": ("eel_sched_irq.sv", "end else if (!resv_turn && turn_free) begin",
                           "end else if (!resv_turn) begin"),
     "no_hold_before_request": ("eel_sched_irq.sv", "entry_hold_o[resv] = sched_cfg_i.resv_en && irq_next_i[resv]",
@@ -58,13 +77,14 @@ MUTANTS = {
 UNIT = ["eel_sched_issue.sv", "eel_sched_thread.sv", "eel_sched_irq.sv", "eel_sched.sv"]
 
 
+# The baseline runs the same way with the file unchanged.
 def run(name, file, old, new):
     source = (RTL / file).read_text()
-    if source.count(old) != 1:
+    if old is not None and source.count(old) != 1:
         return f"{name}: pattern not found"
     work = BUILD / name
     work.mkdir(parents=True, exist_ok=True)
-    (work / file).write_text(source.replace(old, new))
+    (work / file).write_text(source if old is None else source.replace(old, new))
     sources = [str(work / f) if f == file else str(RTL / f) for f in UNIT]
     build = subprocess.run(
         ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique", "-Wno-fatal",
@@ -84,6 +104,13 @@ def run(name, file, old, new):
 
 
 def main():
+    # a mutant counts as killed only against a baseline that passes
+    baseline = run("baseline", "eel_sched.sv", None, None)
+    if not baseline.endswith(": survived"):
+        print(baseline.replace("baseline: killed", "baseline: failed"))
+        print("mutants not run, the unchanged sources fail the testbench")
+        return 1
+    print("baseline: passed")
     results = [run(name, *mutant) for name, mutant in MUTANTS.items()]
     for line in results:
         print(line)

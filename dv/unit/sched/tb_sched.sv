@@ -16,7 +16,30 @@ module tb_sched
     bit   dbg;
     bit   closed;
     pkt_summary_t summary;
+    logic [NumPorts-1:0]       access;
+    logic [NumPorts-1:0][31:0] addr;
+    mem_size_e [NumPorts-1:0]  size;
+    bit   lock_sent;
+    bit   replay;
+    bit   marked;
+    bit   met;
+    bank_mask_t closing;
+    bank_mask_t same;
+    bit   behind;
   } flight_t;
+
+  // requests of the packet in E2 as the bank queue sees them
+  typedef struct {
+    bit         valid;
+    tid_t       tid;
+    bit         closed;
+    bit         replay;
+    bank_mask_t met;
+    bank_mask_t sent;
+    bank_mask_t closed_banks;
+  } e2_event_t;
+
+  typedef logic [MaxThreads-1:0] thread_vec_t;
 
   logic                           clk;
   logic                           rst_n;
@@ -97,7 +120,6 @@ module tb_sched
   int unsigned   halt_pct;
   int unsigned   cfg_pct;
   int unsigned   memop_pct;
-  int unsigned   closed_pct;
   int unsigned   dbg_pct;
 
   // reference model state
@@ -116,6 +138,21 @@ module tb_sched
   sched_cfg_t    prev_cfg;
   bit            dbg_sent;
   bit            dbg_done;
+  bank_mask_t    closed_prev;
+  bit            ring_valid    [4];
+  tid_t          ring_tid      [4];
+  logic [2:0]    ring_bank     [4];
+
+  // bank queue
+  // A thread is in the queue while wait_banks is not empty and its wait is
+  // live. Ages come from a join count, so a lower wait_since is further ahead.
+  bank_mask_t    wait_banks    [MaxThreads];
+  int            wait_since    [MaxThreads];
+  bit            wait_parked   [MaxThreads];
+  bit            wait_by_close [MaxThreads];
+  thread_vec_t   wait_owners   [MaxThreads];
+  int            wait_lock_at  [MaxThreads][MaxThreads];
+  int            wait_joins;
 
   // results
   int            errors;
@@ -134,6 +171,8 @@ module tb_sched
   int            write_redirected;
   int            lock_read_gated;
   int            lock_read_closed;
+  int            random_closed_behind;
+  int            random_closed_same;
   int            decision_cycle_issues;
   int            dbg_ops;
   int            dbg_redirected;
@@ -190,6 +229,42 @@ module tb_sched
     summary         = '0;
     summary.is_wait = first.is_wait;
     return summary;
+  endfunction
+
+  // TCM address of a random access, mostly in banks 0 to 3
+  // Bank 7 makes an unaligned doubleword wrap to bank 0. A memop stays in
+  // banks 0 and 1 so that its locks meet often.
+  function automatic logic [31:0] random_addr(bit memop, mem_size_e size);
+    logic [31:0] addr;
+    addr      = 32'($urandom_range(32'h3ffff));
+    addr[5:3] = memop ? 3'($urandom_range(1)) : chance(10) != 0 ? 3'd7 : 3'($urandom_range(3));
+    if (size == SZ_W) addr[1:0] = '0;
+    if (!memop && chance(15) != 0) addr[31:28] = 4'h1;
+    return addr;
+  endfunction
+
+  function automatic flight_t fresh_entry(tid_t tid);
+    flight_t entry;
+    entry.tid       = tid;
+    entry.issued    = cycle;
+    entry.removed   = -1;
+    entry.wake      = 0;
+    entry.first     = 0;
+    entry.mwr       = 0;
+    entry.dbg       = 0;
+    entry.closed    = 0;
+    entry.summary   = '0;
+    entry.access    = '0;
+    entry.addr      = '0;
+    entry.size      = '{default: SZ_W};
+    entry.lock_sent = 0;
+    entry.replay    = 0;
+    entry.marked    = 0;
+    entry.met       = 0;
+    entry.closing   = '0;
+    entry.same      = '0;
+    entry.behind    = 0;
+    return entry;
   endfunction
 
   // debug micro-op summary
@@ -294,6 +369,104 @@ module tb_sched
     end
   endtask
 
+  // bank queue
+  int most_owners;
+
+  task automatic queue_reset();
+    for (int t = 0; t < MaxThreads; t++) begin
+      wait_banks[t]    = '0;
+      wait_since[t]    = 0;
+      wait_parked[t]   = 0;
+      wait_by_close[t] = 0;
+      wait_owners[t]   = '0;
+    end
+    for (int k = 0; k < 4; k++) begin
+      ring_valid[k] = 0;
+      ring_tid[k]   = '0;
+      ring_bank[k]  = '0;
+    end
+    wait_joins  = 0;
+    closed_prev = '0;
+  endtask
+
+  function automatic bit queue_waits(thread_vec_t live, int t);
+    return live[t] && wait_banks[t] != '0;
+  endfunction
+
+  // u closes the first pass of r if r does not wait or began to wait later
+  function automatic bit queue_ahead(thread_vec_t live, int u, int r);
+    return u != r && queue_waits(live, u) &&
+           (!queue_waits(live, r) || wait_since[u] < wait_since[r]);
+  endfunction
+
+  function automatic bank_mask_t queue_banks(thread_vec_t live, int r);
+    bank_mask_t banks;
+    banks = '0;
+    for (int u = 0; u < MaxThreads; u++) begin
+      if (queue_ahead(live, u, r)) banks |= wait_banks[u];
+    end
+    return banks;
+  endfunction
+
+  // A thread that meets a lock in this cycle and does not wait yet joins as
+  // the youngest, so it closes only a first pass whose thread does not wait.
+  function automatic bank_mask_t same_cycle_banks(thread_vec_t live, e2_event_t e2, int r);
+    int e;
+    e = int'(e2.tid);
+    if (!e2.valid || e2.closed || e == r) return '0;
+    if (queue_waits(live, e) ? queue_ahead(live, e, r) : !queue_waits(live, r)) return e2.met;
+    return '0;
+  endfunction
+
+  // end of a cycle: waits that are over lose their banks, and the packet in
+  // E2 joins, keeps its place or changes its banks
+  task automatic queue_step(thread_vec_t live, e2_event_t e2);
+    thread_vec_t was_waiting;
+    int          e;
+
+    for (int t = 0; t < MaxThreads; t++) was_waiting[t] = queue_waits(live, t);
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (!live[t]) begin
+        wait_banks[t]    = '0;
+        wait_by_close[t] = 0;
+        wait_owners[t]   = '0;
+      end
+    end
+    if (!e2.valid) return;
+
+    e = int'(e2.tid);
+    if (!was_waiting[e] && (e2.closed || e2.met != '0)) begin
+      wait_joins++;
+      wait_since[e]    = wait_joins;
+      wait_banks[e]    = e2.closed ? e2.closed_banks : e2.met;
+      wait_by_close[e] = e2.closed;
+      wait_owners[e]   = '0;
+    end else if (was_waiting[e] && !e2.closed) begin
+      if (e2.met != '0) wait_banks[e] = e2.replay ? e2.met : wait_banks[e] | e2.met;
+      else if (e2.replay) wait_banks[e] = e2.sent;
+    end
+  endtask
+
+  // Another thread's lock, taken in cycle lock_at, retried an access of a
+  // waiting thread. Two packets of the thread in flight may meet one lock.
+  task automatic queue_owner(string where, tid_t t, tid_t owner, int lock_at);
+    if (wait_banks[t] == '0) begin
+      fail($sformatf("%s: thread %0d retried on the lock of thread %0d without waiting", where, t,
+                     owner));
+      return;
+    end
+    if (wait_owners[t][owner] && wait_lock_at[t][owner] != lock_at) begin
+      fail($sformatf("%s: thread %0d met two locks of thread %0d in one wait", where, t, owner));
+    end
+    wait_owners[t][owner]  = 1'b1;
+    wait_lock_at[t][owner] = lock_at;
+    if ($countones(wait_owners[t]) > NUM_THREADS - 1) begin
+      fail($sformatf("%s: thread %0d met %0d locks in one wait", where, t,
+                     $countones(wait_owners[t])));
+    end
+    if ($countones(wait_owners[t]) > most_owners) most_owners = $countones(wait_owners[t]);
+  endtask
+
   // inputs of this cycle
   task automatic drive();
     int w;
@@ -341,7 +514,7 @@ module tb_sched
         wdec.commit  = 1'b1;
         wdec.is_wait = flight[w].summary.is_wait;
         if (flight[w].dbg) dbg_done = 1;
-      end else if (flight[w].closed || roll < park_pct) begin
+      end else if (flight[w].closed || roll < park_pct || (flight[w].met && roll < 90)) begin
         wdec.park = 1'b1;
       end else if (roll < park_pct + exc_pct) begin
         wdec.exc   = 1'b1;
@@ -380,27 +553,39 @@ module tb_sched
       wake[t] = chance(wake_pct) != 0;
     end
 
-    // Data requests are left to the directed cases, so no woken thread has
-    // met a lock and no bank is closed. Interrupts are left to the interrupt
-    // testbench.
-    // The vector buffer is offered at random, and with no interrupt taken it
-    // must never be granted.
+    // Interrupts are left to the interrupt testbench. The vector buffer is
+    // offered at random, and with no interrupt taken it must never be
+    // granted.
     irq_req   = '0;
     irq_next  = '0;
     irq_ie    = '0;
-    dmem_req  = '0;
     vec_ready = sched_cfg.resv_en && chance(50) != 0;
     vec_sum   = random_summary();
 
-    // A lock-read in E2 is still reported closed at random, which must park
-    // its packet and wake it at once.
+    // Data requests of the packet in E2. A lock-read to a bank that its E1
+    // stage showed closed is not sent and is reported closed, as eel_du
+    // does, which must park its packet and wake it at once.
+    dmem_req    = '0;
     lock_closed = '0;
     w           = in_stage(StE2);
-    if (w >= 0 && flight[w].first &&
-        !(wdec.valid && (wdec.park || wdec.exc) && wdec.tid == flight[w].tid) &&
-        chance(closed_pct) != 0) begin
-      lock_closed[$urandom_range(NumPorts - 1)] = 1'b1;
-      flight[w].closed = 1;
+    if (w >= 0 && !(wdec.valid && (wdec.park || wdec.exc) && wdec.tid == flight[w].tid)) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!flight[w].access[p] || (flight[w].mwr && !flight[w].lock_sent)) continue;
+        if (flight[w].first && closed_prev[flight[w].addr[p][5:3]]) begin
+          lock_closed[p]   = 1'b1;
+          flight[w].closed = 1;
+          continue;
+        end
+        dmem_req[p].valid  = 1'b1;
+        dmem_req[p].tid    = flight[w].tid;
+        dmem_req[p].size   = flight[w].size[p];
+        dmem_req[p].addr   = flight[w].addr[p];
+        dmem_req[p].we     = flight[w].mwr || flight[w].summary.has_store;
+        dmem_req[p].lock   = flight[w].first;
+        dmem_req[p].unlock = flight[w].mwr;
+        dmem_req[p].wdata  = {$urandom(), $urandom()};
+        if (flight[w].first) flight[w].lock_sent = 1;
+      end
     end
 
     run_ctl = '0;
@@ -450,6 +635,10 @@ module tb_sched
     bit            write_slot;
     bit            write_issue;
     bit            op_slot;
+    e2_event_t     e2;
+    int            e2_entry;
+    thread_vec_t   live;
+    bit            replay_issue;
 
     for (int t = 0; t < MaxThreads; t++) begin
       kill_w[t] = wdec.valid && (wdec.park || wdec.exc) && wdec.tid == tid_t'(t);
@@ -484,7 +673,79 @@ module tb_sched
         lock_read_closed++;
       end
     end
-    if (closed_banks !== '0) fail($sformatf("banks %h closed with no lock met", closed_banks));
+
+    // requests of this cycle as the bank queue sees them
+    e2       = '{default: '0};
+    e2_entry = in_stage(StE2);
+    if (e2_entry >= 0 && (lock_closed != '0 || dmem_req[0].valid || dmem_req[1].valid)) begin
+      e2.valid        = 1;
+      e2.tid          = flight[e2_entry].tid;
+      e2.closed       = lock_closed != '0;
+      e2.replay       = flight[e2_entry].replay;
+      e2.closed_banks = flight[e2_entry].closing;
+      for (int p = 0; p < NumPorts; p++) begin
+        logic [2:0] first;
+        logic [2:0] last;
+        bit         met;
+        if (!dmem_req[p].valid || dmem_req[p].addr[31:18] != '0) continue;
+        first = dmem_req[p].addr[5:3];
+        last  = first;
+        if (dmem_req[p].size == SZ_D && dmem_req[p].addr[2:0] != '0) last = first + 3'd1;
+        e2.sent[first] = 1'b1;
+        e2.sent[last]  = 1'b1;
+        met            = 0;
+        for (int k = 1; k <= 3; k++) begin
+          int i;
+          i = (cycle + 4 - k) % 4;
+          if (ring_valid[i] && ring_tid[i] != e2.tid &&
+              (ring_bank[i] == first || ring_bank[i] == last)) begin
+            met = 1;
+          end
+        end
+        if (met) begin
+          e2.met[first] = 1'b1;
+          e2.met[last]  = 1'b1;
+        end
+      end
+    end
+
+    // live waits: a marked packet between R and W, its park until the
+    // replay issues, and its decision if that parks it
+    live = '0;
+    for (int t = 0; t < MaxThreads; t++) live[t] = wait_parked[t];
+    foreach (flight[i]) begin
+      if (present(flight[i]) && flight[i].marked && age(flight[i]) >= 1 &&
+          age(flight[i]) <= NumStages) begin
+        live[flight[i].tid] = 1'b1;
+      end
+    end
+    if (dec >= 0 && flight[dec].marked && wdec.valid && wdec.park) live[flight[dec].tid] = 1'b1;
+
+    // banks closed to the first pass in R, seen in E1 in the next cycle
+    w = in_stage(StR);
+    if (w >= 0 && flight[w].first &&
+        !(sched_cfg.resv_en && sched_cfg.resv_tid == flight[w].tid)) begin
+      bank_mask_t queued;
+      bank_mask_t same;
+      queued            = queue_banks(live, int'(flight[w].tid));
+      same              = same_cycle_banks(live, e2, int'(flight[w].tid));
+      flight[w].closing = queued | same;
+      flight[w].same    = same & ~queued;
+      flight[w].behind  = queue_waits(live, int'(flight[w].tid));
+    end
+    w = in_stage(StE1);
+    begin
+      bank_mask_t shown;
+      shown = w >= 0 && flight[w].first ? flight[w].closing : '0;
+      if (closed_banks !== shown) begin
+        fail($sformatf("thread %0d closed banks %h, expected %h", w >= 0 ? flight[w].tid : 0,
+                       closed_banks, shown));
+      end
+    end
+    if (e2.closed) begin
+      if (flight[e2_entry].behind) random_closed_behind++;
+      if (flight[e2_entry].same[flight[e2_entry].addr[0][5:3]]) random_closed_same++;
+    end
 
     // expected occupancy
     for (int s = 0; s < NumStages; s++) begin
@@ -573,6 +834,7 @@ module tb_sched
       end
     end
     do_issue = sel && !kill_w[sel_tid];
+    replay_issue = do_issue && wait_parked[sel_tid];
 
     begin
       logic [MaxThreads-1:0] head_grant;
@@ -722,15 +984,19 @@ module tb_sched
     // issue
     if (do_issue) begin
       flight_t entry;
-      entry.tid     = sel_tid;
-      entry.issued  = cycle;
-      entry.removed = -1;
-      entry.wake    = 0;
+      entry         = fresh_entry(sel_tid);
       entry.first   = head_sum[sel_tid].has_memop;
-      entry.mwr     = 0;
-      entry.dbg     = 0;
-      entry.closed  = 0;
       entry.summary = head_sum[sel_tid];
+      entry.replay  = replay_issue;
+      entry.marked  = replay_issue;
+      if (head_sum[sel_tid].has_mem) begin
+        entry.access[0] = 1'b1;
+        entry.access[1] = !entry.first && chance(30) != 0;
+        for (int p = 0; p < NumPorts; p++) begin
+          entry.size[p] = !entry.first && chance(30) != 0 ? SZ_D : SZ_W;
+          entry.addr[p] = random_addr(entry.first, entry.size[p]);
+        end
+      end
       flight.push_back(entry);
       issued[sel_tid]++;
       if (!own) steals++;
@@ -739,28 +1005,19 @@ module tb_sched
     if (sel && !own) last_steal = sel_tid;
     if (write_issue) begin
       flight_t entry;
-      entry.tid     = flight[e3].tid;
-      entry.issued  = cycle;
-      entry.removed = -1;
-      entry.wake    = 0;
-      entry.first   = 0;
-      entry.mwr     = 1;
-      entry.dbg     = 0;
-      entry.closed  = 0;
-      entry.summary = write_of(flight[e3].summary);
+      entry           = fresh_entry(flight[e3].tid);
+      entry.mwr       = 1;
+      entry.summary   = write_of(flight[e3].summary);
+      entry.access[0] = flight[e3].access[0];
+      entry.addr[0]   = flight[e3].addr[0];
+      entry.lock_sent = flight[e3].lock_sent;
       flight.push_back(entry);
       write_issues++;
     end
     if (op_slot) begin
       flight_t entry;
-      entry.tid     = dbg.tid;
-      entry.issued  = cycle;
-      entry.removed = -1;
-      entry.wake    = 0;
-      entry.first   = 0;
-      entry.mwr     = 0;
+      entry         = fresh_entry(dbg.tid);
       entry.dbg     = 1;
-      entry.closed  = 0;
       entry.summary = debug_summary(dbg);
       flight.push_back(entry);
       dbg_ops++;
@@ -771,6 +1028,30 @@ module tb_sched
       if (write_issue && flight[e3].tid == tid_t'(t)) after_write[t] = 1;
       else if (turn == tid_t'(t)) after_write[t] = 0;
     end
+
+    // bank queue at the end of the cycle
+    // A marked packet that parks keeps the wait until its replay issues, or
+    // until the thread halts or is abandoned.
+    if (dec >= 0 && flight[dec].marked && wdec.valid && wdec.park) wait_parked[flight[dec].tid] = 1;
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (!(model_state[t] == TS_PARKED || (model_state[t] == TS_RUNNING && replay[t]))) begin
+        wait_parked[t] = 0;
+      end
+    end
+    queue_step(live, e2);
+    if (e2.valid && (e2.closed || e2.met != '0)) begin
+      flight[e2_entry].marked = 1;
+      flight[e2_entry].met    = e2.met != '0;
+    end
+    ring_valid[cycle % 4] = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (dmem_req[p].valid && dmem_req[p].lock) begin
+        ring_valid[cycle % 4] = 1;
+        ring_tid[cycle % 4]   = dmem_req[p].tid;
+        ring_bank[cycle % 4]  = dmem_req[p].addr[5:3];
+      end
+    end
+    closed_prev = closed_banks;
 
     // retire
     while (flight.size() > 0 && (cycle + 1 - flight[0].issued > NumStages + 1 ||
@@ -785,11 +1066,12 @@ module tb_sched
     cycle++;
   endtask
 
-  // directed cases of the own turns in interleaved mode
+  // directed cases of the own turns and of the bank queue
   // Threads run short loops of plain and memop packets, and every packet is
-  // decided in the cycle after its W. The watched thread must issue in each
-  // of its turns in which it runs, shows a head and owes no write pass, and
-  // a memop head waits only in the first own turn after its write pass.
+  // decided in the cycle after its W. In interleaved mode the watched thread
+  // must issue in each of its turns in which it runs, shows a head and owes
+  // no write pass. In both modes a memop head waits in the first own turn
+  // after its write pass.
   //   0: line 3 of thread 0 rises every 60 to 80 cycles, no reservation
   //   1: the same with thread 0 reserved and a memop in its loop, every
   //      fourth line a one-cycle pulse that holds a first pass
@@ -802,19 +1084,42 @@ module tb_sched
   //      and 1
   //   6: threads 0 and 1 run memops to two words of bank 5, and each closes
   //      the other's lock-read in turn
+  //   7: threads 0 to 2 run memops to three words of bank 5, and thread 3
+  //      loads a fourth word of that bank
+  //   8: every 64 cycles thread 1 runs a memop to bank 5, thread 2 a load of
+  //      it and thread 0 a memop to it, so that the load meets the lock of
+  //      thread 1 while the first pass of thread 0 is in R
+  //   9 to 13: cases 4 to 8 in dynamic mode
   localparam int unsigned TurnCycles = 2000;
-  localparam int unsigned TurnCases = 7;
+  localparam int unsigned TurnCases = 14;
 
   int turn_lost    [TurnCases];
   int turn_checked [TurnCases];
   int turn_entries [TurnCases];
   int turn_parks   [TurnCases];
   int turn_closed  [TurnCases];
-  int turn_memops  [TurnCases][3];
+  int turn_retries [TurnCases];
+  int turn_memops  [TurnCases][MaxThreads];
   int early_held;
   int pulse_entries;
   int after_write_skips;
   int closed_foreign;
+  int closed_by_queue;
+  int closed_behind;
+  int closed_same_cycle;
+  int closed_then_served;
+
+  function automatic int case_base(int kind);
+    return kind >= 9 ? kind - 5 : kind;
+  endfunction
+
+  function automatic int case_threads(int kind);
+    case (case_base(kind))
+      5, 8:    return 3;
+      7:       return NUM_THREADS;
+      default: return 2;
+    endcase
+  endfunction
 
   task automatic turn_reset();
     rst_n       = 1'b0;
@@ -833,14 +1138,17 @@ module tb_sched
     dbg         = '0;
     run_ctl     = '0;
     sched_cfg   = '0;
+    queue_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
 
   // TCM word of a directed request
-  function automatic logic [31:0] turn_addr(int kind, int t, int pos, bit memop);
-    if (kind == 6) return t == 0 ? 32'h4028 : 32'h4068;
-    if (kind == 5) begin
+  function automatic logic [31:0] turn_addr(int base, int t, int pos, bit memop);
+    if (base == 8) return 32'h4028 + 32'(64 * t);
+    if (base == 7) return 32'h4028 + 32'(64 * t);
+    if (base == 6) return t == 0 ? 32'h4028 : 32'h4068;
+    if (base == 5) begin
       case (t)
         0:       return 32'h4068;
         1:       return 32'h4028;
@@ -848,56 +1156,63 @@ module tb_sched
       endcase
     end
     if (t == 0) return memop ? 32'h4000 : 32'h4008;
-    return kind == 4 ? 32'h4040 : 32'h4410;
+    return base == 4 ? 32'h4040 : 32'h4410;
   endfunction
 
   task automatic turn_case(int kind);
-    int         threads;
-    int         watched;
-    bit         loop_memop [3][3];
-    int         loop_len   [3];
-    int         pos        [3];
-    int         grant_kind [8];
-    tid_t       grant_tid  [8];
-    int         grant_pos  [8];
-    bit         grant_retry[8];
-    bit         grant_closed[8];
-    bank_mask_t grant_banks[8];
-    bit         w_valid;
-    tid_t       w_tid;
-    int         rise_at;
-    int         wake_at    [3];
-    int         fetch_at   [3];
-    int         woken_from [3];
-    int         lock_at    [NumBanks];
-    tid_t       lock_owner [NumBanks];
-    bank_mask_t closed_e2;
-    bank_mask_t met_banks  [3];
-    bit         read_valid [4];
-    tid_t       read_tid   [4];
-    logic [2:0] read_bank  [4];
-    bit         replaying;
-    bit         entry_vec;
-    bit         after_write_due;
-    bit         line;
-    bit         line_q;
-    bit         line_qq;
-    int         ie_at;
-    int         rise_after;
-    bit         pulse;
-    int         entry_due_at;
+    int          base;
+    int          threads;
+    int          watched;
+    bit          loop_memop  [MaxThreads][8];
+    int          loop_len    [MaxThreads];
+    int          pos         [MaxThreads];
+    int          grant_kind  [8];
+    tid_t        grant_tid   [8];
+    int          grant_pos   [8];
+    bit          grant_retry [8];
+    bit          grant_closed[8];
+    bit          grant_live  [8];
+    bit          grant_first [8];
+    bit          grant_replay[8];
+    bit          grant_marked[8];
+    bank_mask_t  grant_expect[8];
+    bank_mask_t  grant_same  [8];
+    bit          grant_behind[8];
+    bit          w_valid;
+    tid_t        w_tid;
+    int          rise_at;
+    int          wake_at     [MaxThreads];
+    int          fetch_at    [MaxThreads];
+    int          lock_at     [NumBanks];
+    tid_t        lock_owner  [NumBanks];
+    bank_mask_t  closed_e2;
+    bit          replaying;
+    bit          round_done  [MaxThreads];
+    bit          entry_vec;
+    bit          after_write_due;
+    bit          line;
+    bit          line_q;
+    bit          line_qq;
+    int          ie_at;
+    int          rise_after;
+    bit          pulse;
+    int          entry_due_at;
+    string       where;
 
+    base    = case_base(kind);
+    threads = case_threads(kind);
+    watched = base == 5 ? 2 : base >= 3 ? 0 : 1;
+    where   = $sformatf("directed case %0d", kind);
     turn_reset();
-    threads = kind == 5 ? 3 : 2;
-    watched = kind == 5 ? 2 : kind >= 3 ? 0 : 1;
     sched_cfg = '0;
-    if (kind == 1 || kind == 2) begin
+    sched_cfg.dynamic = kind >= 9;
+    if (base == 1 || base == 2) begin
       sched_cfg.resv_en  = 1'b1;
       sched_cfg.resv_tid = '0;
     end
-    loop_len = '{3, 3, 3};
-    loop_memop = '{'{0, 0, 0}, '{0, 0, 0}, '{0, 0, 0}};
-    case (kind)
+    loop_len   = '{default: 3};
+    loop_memop = '{default: '{default: 0}};
+    case (base)
       1: loop_memop[0][1] = 1;
       2: loop_memop[1][0] = 1;
       3, 4: begin
@@ -916,29 +1231,43 @@ module tb_sched
         loop_memop[0][0] = 1;
         loop_memop[1][0] = 1;
       end
+      7: begin
+        for (int t = 0; t < 3; t++) begin
+          loop_len[t]      = 1;
+          loop_memop[t][0] = 1;
+        end
+        loop_len[3] = 1;
+      end
+      8: begin
+        loop_len         = '{default: 1};
+        loop_memop[0][0] = 1;
+        loop_memop[1][0] = 1;
+      end
       default: ;
     endcase
-    pos             = '{0, 0, 0};
+    pos             = '{default: 0};
     grant_kind      = '{default: 0};
     grant_tid       = '{default: '0};
     grant_pos       = '{default: 0};
     grant_retry     = '{default: 0};
     grant_closed    = '{default: 0};
-    grant_banks     = '{default: '0};
+    grant_live      = '{default: 0};
+    grant_first     = '{default: 0};
+    grant_replay    = '{default: 0};
+    grant_marked    = '{default: 0};
+    grant_expect    = '{default: '0};
+    grant_same      = '{default: '0};
+    grant_behind    = '{default: 0};
     w_valid         = 0;
     w_tid           = '0;
-    rise_at         = kind <= 2 ? 50 + $urandom_range(3) : -1;
-    wake_at         = '{-1, -1, -1};
-    fetch_at        = '{-1, -1, -1};
-    woken_from      = '{-1, -1, -1};
+    rise_at         = base <= 2 ? 50 + $urandom_range(3) : -1;
+    wake_at         = '{default: -1};
+    fetch_at        = '{default: -1};
     lock_at         = '{default: -1};
     lock_owner      = '{default: '0};
     closed_e2       = '0;
-    met_banks       = '{default: '0};
-    read_valid      = '{default: 0};
-    read_tid        = '{default: '0};
-    read_bank       = '{default: '0};
     replaying       = 0;
+    round_done      = '{default: 0};
     entry_vec       = 0;
     after_write_due = 0;
     line            = 0;
@@ -950,15 +1279,29 @@ module tb_sched
     entry_due_at    = -1;
 
     for (int n = 0; n < TurnCycles; n++) begin
-      int   slot;
-      int   kind_w;
-      tid_t turn_now;
+      int          slot;
+      int          kind_w;
+      tid_t        turn_now;
+      int          s_e2;
+      int          s_e1;
+      int          s_r;
+      logic [2:0]  e2_bank;
+      bit          e2_first;
+      bit          e2_retry;
+      tid_t        e2_owner;
+      int          e2_lock_at;
+      e2_event_t   e2;
+      thread_vec_t live;
+      bit          kill;
 
       // inputs
       run_ctl = '0;
       if (n == 0) run_ctl.start = MaxThreads'((1 << threads) - 1);
-      for (int t = 0; t < 3; t++) begin
-        head_valid[t]         = t < threads && !(fetch_at[t] >= 0 && n < fetch_at[t]);
+      // a round starts in turn 1, after the own turn of thread 0
+      if (n % 64 == 1) round_done = '{default: 0};
+      for (int t = 0; t < MaxThreads; t++) begin
+        head_valid[t]         = t < threads && !(fetch_at[t] >= 0 && n < fetch_at[t]) &&
+                                !(base == 8 && round_done[t]);
         head_sum[t]           = '0;
         head_sum[t].has_mem   = loop_memop[t][pos[t]];
         head_sum[t].has_memop = loop_memop[t][pos[t]];
@@ -974,13 +1317,10 @@ module tb_sched
       if (pulse && n == rise_at + 1) line = 0;
       irq_next[0]     = line_q;
       irq_req[0]      = '{valid: line_qq, line: line_qq ? 5'd3 : 5'd0};
-      irq_ie[0]       = kind <= 2 && n >= ie_at;
+      irq_ie[0]       = base <= 2 && n >= ie_at;
       wake = '0;
-      for (int t = 0; t < 3; t++) begin
-        if (n == wake_at[t]) begin
-          wake[t]       = 1'b1;
-          woken_from[t] = n + 1;
-        end
+      for (int t = 0; t < MaxThreads; t++) begin
+        if (n == wake_at[t]) wake[t] = 1'b1;
       end
 
       // decision on the packet that left W in the last cycle
@@ -1012,43 +1352,51 @@ module tb_sched
             rise_at    = -1;
             pulse      = turn_entries[kind] % 4 == 0;
           end
-        end else if (kind == 3 && kind_w == 1 && w_tid == tid_t'(1) && !replaying) begin
+        end else if (base == 3 && kind_w == 1 && w_tid == tid_t'(1) && !replaying) begin
           wdec.commit = 1'b0;
           wdec.park   = 1'b1;
           replaying   = 1;
           turn_parks[kind]++;
           wake_at[1]  = n + 10 + $urandom_range(30);
           fetch_at[1] = wake_at[1] + 6;
-        end else if (kind == 3 && kind_w == 1 && w_tid == tid_t'(1)) begin
+        end else if (base == 3 && kind_w == 1 && w_tid == tid_t'(1)) begin
           replaying = 0;
         end else if (kind_w == 1 && (grant_retry[slot] || grant_closed[slot])) begin
           wdec.commit = 1'b0;
           wdec.park   = 1'b1;
           pos[w_tid]  = grant_pos[slot];
-          if (grant_retry[slot]) turn_parks[kind]++;
+          round_done[w_tid] = 0;
+          turn_parks[kind]++;
+          if (grant_retry[slot]) turn_retries[kind]++;
         end else if (kind_w == 1 && loop_memop[w_tid][grant_pos[slot]]) begin
           turn_memops[kind][w_tid]++;
         end
       end
+      kill = wdec.valid && !wdec.commit;
 
       // Data requests of the packet in E2, answered by a model of the TCM
       // locks. A lock-read to a bank that its E1 stage showed closed is not
       // sent, as eel_du would do.
       dmem_req    = '0;
       lock_closed = '0;
-      if (u_dut.valid_q[StE2] &&
-          !(wdec.valid && !wdec.commit && wdec.tid == u_dut.tid_q[StE2])) begin
+      s_e2        = (n + 5) % 8;
+      e2_bank     = '0;
+      e2_first    = 0;
+      e2_retry    = 0;
+      e2_owner    = '0;
+      e2_lock_at  = -1;
+      if (u_dut.valid_q[StE2] && !(kill && wdec.tid == u_dut.tid_q[StE2])) begin
         tid_t        t_e2;
-        int          s_e2;
         logic [31:0] addr;
         logic [2:0]  bank;
 
         t_e2 = u_dut.tid_q[StE2];
-        s_e2 = (n + 5) % 8;
-        addr = turn_addr(kind, int'(t_e2), grant_pos[s_e2],
+        addr = turn_addr(base, int'(t_e2), grant_pos[s_e2],
                          u_dut.first_q[StE2] || u_dut.mwr_q[StE2]);
-        if (kind == 3 && t_e2 == tid_t'(1)) addr = 32'h1000_0000 + 32'(64 * n);
+        if (base == 3 && t_e2 == tid_t'(1)) addr = 32'h1000_0000 + 32'(64 * n);
         bank                 = addr[5:3];
+        e2_bank              = bank;
+        e2_first             = u_dut.first_q[StE2];
         dmem_req[0].valid    = 1'b1;
         dmem_req[0].tid      = t_e2;
         dmem_req[0].size     = SZ_W;
@@ -1062,9 +1410,12 @@ module tb_sched
           lock_closed[0]     = 1'b1;
           grant_closed[s_e2] = 1;
           turn_closed[kind]++;
-        end else if (kind >= 4 && addr[31:18] == '0 && lock_at[bank] >= 0 &&
+        end else if (base >= 4 && addr[31:18] == '0 && lock_at[bank] >= 0 &&
                      lock_owner[bank] != t_e2 && n - lock_at[bank] <= 3) begin
           grant_retry[s_e2] = 1;
+          e2_retry          = 1;
+          e2_owner          = lock_owner[bank];
+          e2_lock_at        = lock_at[bank];
           wake_at[t_e2]     = lock_at[bank] + 5;
           fetch_at[t_e2]    = wake_at[t_e2] + 12;
         end
@@ -1079,7 +1430,7 @@ module tb_sched
 
       #1;
       turn_now = tid_t'(n % 4);
-      if (u_dut.turn !== turn_now) fail($sformatf("directed case %0d turn out of step", kind));
+      if (u_dut.turn !== turn_now) fail($sformatf("%s turn out of step", where));
 
       if (kind == 1 && turn_now == '0 && irq_next[0] && !irq_req[0].valid &&
           head_sum[0].has_memop) begin
@@ -1100,30 +1451,97 @@ module tb_sched
         entry_due_at = -1;
       end
 
-      // closed banks of the first pass in E1
-      if (!(u_dut.valid_q[StE1] && u_dut.first_q[StE1])) begin
-        if (closed_banks !== '0) begin
-          fail($sformatf("directed case %0d banks closed without a first pass", kind));
+      // packets in flight as the grants left them
+      for (int s = 0; s < NumStages; s++) begin
+        int g;
+        bit shown;
+        g     = (n + 7 - s) % 8;
+        shown = grant_live[g] && !(kill && wdec.tid == grant_tid[g]);
+        if (pipe[s].valid !== shown || (shown && pipe[s].tid !== grant_tid[g])) begin
+          fail($sformatf("%s stage %0d expected %0b/%0d got %0b/%0d", where, s, shown,
+                         grant_tid[g], pipe[s].valid, pipe[s].tid));
         end
+      end
+
+      // requests of this cycle as the queue sees them
+      e2 = '{default: '0};
+      if (dmem_req[0].valid || lock_closed != '0) begin
+        e2.valid        = 1;
+        e2.tid          = grant_tid[s_e2];
+        e2.closed       = lock_closed != '0;
+        e2.replay       = grant_replay[s_e2];
+        e2.closed_banks = grant_expect[s_e2];
+        if (dmem_req[0].valid && dmem_req[0].addr[31:18] == '0) begin
+          e2.sent[e2_bank] = 1'b1;
+          for (int k = 1; k <= 3; k++) begin
+            int e;
+            e = (n + 4 - k) % 4;
+            if (ring_valid[e] && ring_tid[e] != e2.tid && ring_bank[e] == e2_bank) begin
+              e2.met[e2_bank] = 1'b1;
+            end
+          end
+        end
+      end
+
+      // live waits: a marked packet between R and W, its park until the
+      // replay issues, and its decision if that parks it
+      live = '0;
+      for (int t = 0; t < MaxThreads; t++) live[t] = wait_parked[t];
+      for (int a = 1; a <= NumStages; a++) begin
+        int g;
+        g = (n + 8 - a) % 8;
+        if (grant_live[g] && grant_marked[g]) live[grant_tid[g]] = 1'b1;
+      end
+      if (wdec.valid && wdec.park && grant_marked[(n + 2) % 8]) live[wdec.tid] = 1'b1;
+
+      // banks closed to the first pass in R, seen in E1 in the next cycle
+      s_r = (n + 7) % 8;
+      if (grant_live[s_r] && grant_first[s_r] &&
+          !(sched_cfg.resv_en && sched_cfg.resv_tid == grant_tid[s_r])) begin
+        bank_mask_t queued;
+        bank_mask_t same;
+        queued            = queue_banks(live, int'(grant_tid[s_r]));
+        same              = same_cycle_banks(live, e2, int'(grant_tid[s_r]));
+        grant_expect[s_r] = queued | same;
+        grant_same[s_r]   = same & ~queued;
+        grant_behind[s_r] = queue_waits(live, int'(grant_tid[s_r]));
+      end
+
+      s_e1 = (n + 6) % 8;
+      if (!(grant_live[s_e1] && grant_first[s_e1])) begin
+        if (closed_banks !== '0) fail($sformatf("%s banks closed without a first pass", where));
       end else begin
-        if (closed_banks !== grant_banks[(n + 6) % 8]) begin
-          fail($sformatf("directed case %0d closed banks %h, expected %h", kind, closed_banks,
-                         grant_banks[(n + 6) % 8]));
+        if (closed_banks !== grant_expect[s_e1]) begin
+          fail($sformatf("%s thread %0d closed banks %h, expected %h", where, grant_tid[s_e1],
+                         closed_banks, grant_expect[s_e1]));
         end
-        if (kind == 5 && u_dut.tid_q[StE1] == tid_t'(2) && closed_banks != '0) closed_foreign++;
+        if (base == 5 && grant_tid[s_e1] == tid_t'(2) && closed_banks != '0) closed_foreign++;
+      end
+
+      // closed lock-reads and a closed thread's replay that takes the bank
+      if (e2.closed) begin
+        if ((grant_expect[s_e2] & ~grant_same[s_e2]) != '0) closed_by_queue++;
+        if (grant_behind[s_e2]) closed_behind++;
+        if (grant_same[s_e2][e2_bank]) closed_same_cycle++;
+      end
+      if (e2.valid && e2_first && !e2.closed && !e2_retry && e2.replay &&
+          queue_waits(live, int'(e2.tid)) && wait_by_close[e2.tid]) begin
+        closed_then_served++;
       end
 
       // own turns of the watched thread
       if (turn_now == tid_t'(watched) && state[watched] == TS_RUNNING && head_valid[watched] &&
           !(grant.write && grant.tid == tid_t'(watched)) && n > 8) begin
-        turn_checked[kind]++;
         if (after_write_due && head_sum[watched].has_memop) begin
           if (grant.head[watched]) fail("memop first pass issued right after its write pass");
           after_write_skips++;
-        end else if (!grant.head[watched]) begin
-          turn_lost[kind]++;
-          if (turn_lost[kind] <= 5) begin
-            $display("directed case %0d: thread %0d lost its turn in cycle %0d", kind, watched, n);
+        end else if (!sched_cfg.dynamic) begin
+          turn_checked[kind]++;
+          if (!grant.head[watched]) begin
+            turn_lost[kind]++;
+            if (turn_lost[kind] <= 5) begin
+              $display("%s: thread %0d lost its turn in cycle %0d", where, watched, n);
+            end
           end
         end
       end
@@ -1136,52 +1554,45 @@ module tb_sched
       grant_pos[slot]    = pos[grant.tid];
       grant_retry[slot]  = 0;
       grant_closed[slot] = 0;
-      grant_banks[slot]  = '0;
-      if (!sched_cfg.dynamic && !(sched_cfg.resv_en && sched_cfg.resv_tid == grant.tid)) begin
-        for (int u = 0; u < 3; u++) begin
-          if (tid_t'(u) != grant.tid && woken_from[u] >= 0 && n >= woken_from[u]) begin
-            grant_banks[slot] |= met_banks[u];
-          end
-        end
-      end
+      grant_live[slot]   = grant.head != '0 || grant.vec || grant.irq || grant.write;
+      grant_first[slot]  = grant.head != '0 && head_sum[grant.tid].has_memop;
+      grant_replay[slot] = grant.head != '0 && wait_parked[grant.tid];
+      grant_marked[slot] = grant_replay[slot];
+      grant_expect[slot] = '0;
+      grant_same[slot]   = '0;
+      grant_behind[slot] = 0;
+      if (grant.head != '0 || grant.vec || grant.irq) wait_parked[grant.tid] = 0;
       if (grant.head != '0) grant_kind[slot] = 1;
       if (grant.vec) grant_kind[slot] = 2;
       if (grant.irq) grant_kind[slot] = 3;
       if (grant.write) grant_kind[slot] = 4;
       if (grant.irq) entry_vec = 0;
       if (grant.vec) entry_vec = 1;
-      for (int t = 0; t < 3; t++) begin
+      for (int t = 0; t < MaxThreads; t++) begin
         if (grant.head[t]) begin
           pos[t]        = (pos[t] + 1) % loop_len[t];
-          woken_from[t] = -1;
+          round_done[t] = 1;
         end
       end
-      // banks on which the requests of this cycle met another thread's lock
-      // A closed lock-read clears them and takes a wake at once.
-      read_valid[n % 4] = 0;
-      if (lock_closed != '0) begin
-        met_banks[u_dut.tid_q[StE2]]  = '0;
-        woken_from[u_dut.tid_q[StE2]] = n + 1;
-      end else if (dmem_req[0].valid) begin
-        tid_t       t_req;
-        logic [2:0] bank;
-        bit         met;
 
-        t_req = dmem_req[0].tid;
-        bank  = dmem_req[0].addr[5:3];
-        met   = 0;
-        for (int k = 1; k <= 3; k++) begin
-          int e;
-          e = (n + 4 - k) % 4;
-          if (read_valid[e] && read_tid[e] != t_req && read_bank[e] == bank) met = 1;
-        end
-        met_banks[t_req] = met && dmem_req[0].addr[31:18] == '0 ? bank_mask_t'(1) << bank : '0;
-        if (dmem_req[0].lock) begin
-          read_valid[n % 4] = 1;
-          read_tid[n % 4]   = t_req;
-          read_bank[n % 4]  = bank;
+      // a park or exception removes R to W of its thread
+      if (kill) begin
+        for (int a = 1; a <= NumStages; a++) begin
+          int g;
+          g = (n + 8 - a) % 8;
+          if (grant_tid[g] == wdec.tid) grant_live[g] = 0;
         end
       end
+      if (wdec.valid && wdec.park && grant_marked[(n + 2) % 8]) wait_parked[wdec.tid] = 1;
+
+      queue_step(live, e2);
+      if (e2.closed || e2.met != '0) grant_marked[s_e2] = 1;
+      if (e2_retry) queue_owner(where, e2.tid, e2_owner, e2_lock_at);
+
+      // lock-reads sent in this cycle
+      ring_valid[n % 4] = dmem_req[0].valid && dmem_req[0].lock;
+      ring_tid[n % 4]   = dmem_req[0].tid;
+      ring_bank[n % 4]  = dmem_req[0].addr[5:3];
 
       closed_e2 = closed_banks;
       w_valid   = pipe[StW].valid;
@@ -1190,22 +1601,19 @@ module tb_sched
       line_q    = line;
       @(negedge clk);
     end
-    $display("directed case %0d: own turns %0d lost %0d, entries %0d, parks %0d, closed %0d", kind,
+    $display("%s: own turns %0d lost %0d, entries %0d, parks %0d, retried %0d, closed %0d", where,
              turn_checked[kind], turn_lost[kind], turn_entries[kind], turn_parks[kind],
-             turn_closed[kind]);
-    if (turn_lost[kind] != 0) fail($sformatf("directed case %0d lost own turns", kind));
-    if (kind <= 2 && turn_entries[kind] < 20) begin
-      fail($sformatf("directed case %0d too few entries", kind));
+             turn_retries[kind], turn_closed[kind]);
+    if (turn_lost[kind] != 0) fail($sformatf("%s lost own turns", where));
+    if (base <= 2 && turn_entries[kind] < 20) fail($sformatf("%s too few entries", where));
+    if (base >= 3 && turn_parks[kind] < 20) fail($sformatf("%s too few parks", where));
+    if (base >= 4 && base != 6 && turn_retries[kind] < 20) begin
+      fail($sformatf("%s too few retried accesses", where));
     end
-    if (kind >= 3 && turn_parks[kind] < 20) fail($sformatf("directed case %0d too few parks", kind));
-    if (kind >= 4 && turn_closed[kind] < 10) begin
-      fail($sformatf("directed case %0d too few closed lock-reads", kind));
-    end
-    for (int t = 0; t < 3; t++) begin
-      if ((loop_memop[t][0] || loop_memop[t][1] || loop_memop[t][2]) &&
-          turn_memops[kind][t] < 20) begin
-        fail($sformatf("directed case %0d: thread %0d committed %0d memops", kind, t,
-                       turn_memops[kind][t]));
+    if (base >= 4 && turn_closed[kind] < 10) fail($sformatf("%s too few closed lock-reads", where));
+    for (int t = 0; t < MaxThreads; t++) begin
+      if (loop_memop[t].or() && turn_memops[kind][t] < 20) begin
+        fail($sformatf("%s: thread %0d committed %0d memops", where, t, turn_memops[kind][t]));
       end
     end
   endtask
@@ -1221,7 +1629,6 @@ module tb_sched
     cfg_pct      = 0;
     dbg_pct      = 2;
     memop_pct    = (phase % 2 == 0) ? 5 : 40;
-    closed_pct   = 20;
     case (phase % 6)
       0: begin
         sched_cfg = '0;
@@ -1270,14 +1677,29 @@ module tb_sched
     process::self().srandom(seed);
 
     cycle = 0;
-    // case 5 needs a third thread
+    // cases 5 and 7 need a third thread
+    most_owners = 0;
     for (int k = 0; k < TurnCases; k++) begin
-      if (k != 5 || NUM_THREADS > 2) turn_case(k);
+      if (case_threads(k) <= NUM_THREADS && (case_base(k) != 7 || NUM_THREADS > 2)) turn_case(k);
     end
     $display("directed cases: first passes held before a request %0d, after a write pass %0d,",
              early_held, after_write_skips);
     $display("  issued with another thread's banks closed %0d", closed_foreign);
     $display("directed cases: entries after a one-cycle pulse %0d", pulse_entries);
+    $display("directed cases: lock-reads closed by a waiting thread %0d, of a waiting thread %0d,",
+             closed_by_queue, closed_behind);
+    $display("  by a request of the same cycle %0d, closed threads served later %0d",
+             closed_same_cycle, closed_then_served);
+    $display("  most locks of other threads met in one wait %0d", most_owners);
+    if (closed_by_queue == 0) fail("directed cases never closed a lock-read for a waiting thread");
+    if (closed_behind == 0) fail("directed cases never closed the replay of a waiting thread");
+    // the lock that the request of the same cycle meets is a third thread's
+    if (NUM_THREADS > 2 && closed_same_cycle == 0) begin
+      fail("directed cases never closed a lock-read by a request of its R cycle");
+    end
+    if (closed_then_served == 0) begin
+      fail("directed cases never served a thread that joined by a closed lock-read");
+    end
     if (pulse_entries == 0) fail("directed case 1 never took an entry after a pulse");
     if (early_held == 0) fail("directed case 1 never held a first pass before a request");
     if (after_write_skips == 0) fail("directed case 4 never replayed a closed lock-read");
@@ -1306,6 +1728,9 @@ module tb_sched
     last_steal = '0;
     lock_read_gated       = 0;
     lock_read_closed      = 0;
+    random_closed_behind  = 0;
+    random_closed_same    = 0;
+    queue_reset();
     decision_cycle_issues = 0;
     dbg_sent              = 0;
     dbg_done              = 0;
@@ -1349,6 +1774,9 @@ module tb_sched
              write_removed, write_redirected);
     $display("  lock-reads removed in E2 %0d, closed in E2 %0d", lock_read_gated,
              lock_read_closed);
+    $display("  bank queue joins %0d, replays of waiting threads closed %0d, closed by a request",
+             wait_joins, random_closed_behind);
+    $display("    of the same cycle %0d", random_closed_same);
     $display("  issues removed in R after their decision cycle %0d", decision_cycle_issues);
     $display("  debug micro-ops %0d, kept through a redirect %0d", dbg_ops, dbg_redirected);
     if (dbg_ops == 0 || dbg_redirected == 0) fail("debug coverage goal missed");
