@@ -210,6 +210,15 @@ is therefore also present in the scheduler's unit testbench.
    * - ``eel_cover_sched``
      - ``LockReadClosed``
      - A memop lock-read in E2 is closed by ``eel_du`` and not sent (``lock_closed_i``)
+   * - ``eel_cover_sched``
+     - ``ClosedJoinsQueue``
+     - A closed lock-read of a thread that does not wait for a bank, which joins the queue
+   * - ``eel_cover_sched``
+     - ``ReplayClosedBehind``
+     - The replay of a waiting thread is closed by a thread that began to wait before it
+   * - ``eel_cover_sched``
+     - ``ClosedSameCycle``
+     - A lock-read is closed while no other thread waited when it was in R, so only a request that met a lock in that cycle closed it
 
 The cover points of the RTL (``EEL_COVER``) are reported with these, under the
 module that holds them. After the split of ``eel_flow`` and ``eel_sched`` the
@@ -228,6 +237,13 @@ had put out of reach of the earlier cases are reached by the two cases below:
 the arm of ``eel_sched`` that passes a cancelled entry micro-op on as the
 committed wait, and the read of SSR in ``eel_flow`` that forwards the IE bit
 of an interrupt entry (``irq_fwd``).
+
+The points ``ClosedJoinsQueue``, ``ReplayClosedBehind`` and ``ClosedSameCycle``
+of ``eel_cover_sched`` were added after that run, with the queue of threads
+that wait for a bank. Every four-thread run of the scheduler's unit testbench
+built for coverage hits all three. The two-thread runs never hit
+``ClosedSameCycle``, because the lock met in the same cycle must be a third
+thread's. The full measurement has not been repeated with these points.
 
 Both arms need an entry micro-op in a turn that is not its thread's own. In
 interleaved mode every turn now stays with its owner (``EntryOwnTurn`` of

@@ -191,6 +191,10 @@ current lines, and each row plants the same fault as before. Row 29 names
 ``if (!rst_ni) begin``, which occurs five times in ``eel_xu``, and its new
 line is still the reset of the E3 register ``e3_q``.
 
+The queue of threads that wait for a bank in ``eel_sched`` moved the lines of
+rows 2, 8 and 13. Their old text was still found, so only the line column was
+set to the current lines. The rows were not run again after this change.
+
 Running
 -------
 

@@ -9,6 +9,10 @@ module eel_cover_sched
   input logic                           rst_ni,
   input thread_state_e [MaxThreads-1:0] state_i,
   input logic          [  NumPorts-1:0] lock_closed_i,
+  input tid_t          [ NumStages-1:0] stage_tid_i,
+  input logic          [ NumStages-1:0] wait_st_i,
+  input logic          [MaxThreads-1:0] waiting_i,
+  input bank_mask_t                     closed_r_i,
   // observers look at a few fields of whole structs
   /* verilator lint_off UNUSEDSIGNAL */
   input sched_cfg_t                     sched_cfg_i,
@@ -79,8 +83,37 @@ module eel_cover_sched
   `EEL_COVER(ParkedAbandoned, abandon_i.valid)
   `EEL_COVER(VectorIssued, vec_issue_i.valid)
 
-  // memop lock-read closed by eel_du for a woken thread
+  // memop lock-reads closed by eel_du for a thread ahead in the bank queue
   `EEL_COVER(LockReadClosed, lock_closed_i != '0)
+  `EEL_COVER(ClosedJoinsQueue, lock_closed_i != '0 && !waiting_i[stage_tid_i[StE2]])
+  `EEL_COVER(ReplayClosedBehind, lock_closed_i != '0 && wait_st_i[StE2] &&
+                                 waiting_i[stage_tid_i[StE2]])
+
+  // A first pass closed while no other thread waits was closed by a request
+  // that met a lock in its R cycle.
+  logic same_cycle_e1_q;
+  logic same_cycle_e2_q;
+  logic same_cycle_r;
+
+  always_comb begin
+    logic [MaxThreads-1:0] others;
+
+    others                   = waiting_i;
+    others[stage_tid_i[StR]] = 1'b0;
+    same_cycle_r             = closed_r_i != '0 && others == '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      same_cycle_e1_q <= 1'b0;
+      same_cycle_e2_q <= 1'b0;
+    end else begin
+      same_cycle_e1_q <= same_cycle_r;
+      same_cycle_e2_q <= same_cycle_e1_q;
+    end
+  end
+
+  `EEL_COVER(ClosedSameCycle, lock_closed_i != '0 && same_cycle_e2_q)
 
 endmodule
 
@@ -91,6 +124,10 @@ bind eel_sched eel_cover_sched #(
   .rst_ni(rst_ni),
   .state_i(state_o),
   .lock_closed_i(lock_closed_i),
+  .stage_tid_i(tid_q),
+  .wait_st_i(wait_st_q),
+  .waiting_i(waiting),
+  .closed_r_i(closed_r),
   .sched_cfg_i(sched_cfg_i),
   .grant_i(grant_o),
   .abandon_i(abandon_o),
