@@ -938,7 +938,9 @@ which of the two began to wait first (``older_q``).
   of the requests that met a lock, or else the TCM banks of all its requests,
   so a replay that finds the bank free keeps it until the replay's
   lock-read is decided. A younger packet of a waiting thread that meets a
-  lock adds its banks.
+  lock adds its banks, and the thread then also waits while that packet is
+  in flight or parked, in the same place. A park of an older packet that
+  removes the packet that joined ends the wait.
 
 For the memop first pass in R, ``eel_sched`` registers the banks closed to
 it, which reach ``eel_du`` in E1 (``closed_banks_o``): the banks of every

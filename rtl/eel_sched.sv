@@ -111,6 +111,8 @@ module eel_sched
   logic          [ NumStages-1:0] wait_st_q;
   logic          [ NumStages-1:0] wait_st_d;
   logic                           wait_dec_q;
+  thread_vec_t                    wait_park_q;
+  thread_vec_t                    wait_park_d;
   bank_mask_t                     closed_r;
   bank_mask_t                     closed_e1_q;
   bank_mask_t                     closed_e2_q;
@@ -351,9 +353,12 @@ module eel_sched
   // first pass is the cycle before its write-unlock.
   always_comb begin
     for (int t = 0; t < MaxThreads; t++) begin
-      wait_live[t] = state[t] == TS_PARKED || replay[t] ||
-                     (dec_valid_q && dec_tid_q == tid_t'(t) && wait_dec_q &&
-                      wdec_i.valid && wdec_i.park);
+      logic park_now;
+
+      park_now       = dec_valid_q && dec_tid_q == tid_t'(t) && wait_dec_q && wdec_i.valid &&
+                       wdec_i.park;
+      wait_park_d[t] = park_now || (wait_park_q[t] && (state[t] == TS_PARKED || replay[t]));
+      wait_live[t]   = (wait_park_q[t] && (state[t] == TS_PARKED || replay[t])) || park_now;
       for (int s = 0; s < NumStages; s++) begin
         wait_live[t] |= valid_q[s] && tid_q[s] == tid_t'(t) && wait_st_q[s];
       end
@@ -650,7 +655,7 @@ module eel_sched
   // The replay of a waiting thread is marked at its issue, and a packet leaves
   // E2 marked when it met a lock, had its lock-read closed or was marked.
   always_comb begin
-    wait_st_d[StR] = issue && replay[sel_tid];
+    wait_st_d[StR] = issue && replay[sel_tid] && wait_park_q[sel_tid];
     for (int s = StE1; s < NumStages; s++) begin
       wait_st_d[s] = wait_st_q[s-1];
     end
@@ -666,6 +671,7 @@ module eel_sched
       mwr_q       <= '0;
       wait_st_q   <= '0;
       wait_dec_q  <= 1'b0;
+      wait_park_q <= '0;
       irq_st_q    <= '0;
       dbg_st_q    <= '0;
       dec_valid_q <= 1'b0;
@@ -684,6 +690,7 @@ module eel_sched
       mwr_q         <= mwr_d;
       wait_st_q     <= wait_st_d;
       wait_dec_q    <= wait_st_q[StW];
+      wait_park_q   <= wait_park_d;
       irq_st_q[StR] <= !write_slot && op_slot && !dbg_slot;
       for (int s = StE1; s < NumStages; s++) begin
         irq_st_q[s] <= irq_st_q[s-1];
