@@ -282,15 +282,16 @@ task automatic step_packets(tid_t tid, int unsigned count);
   logic [31:0] value;
   int unsigned records;
   longint limit;
-  for (int unsigned i = 0; i < count && error_count == 0; i++) begin
+  for (int unsigned i = 0; i < count && error_count == 0 && !reset_hit; i++) begin
     records = u_trace.records[tid];
     u_axi.write(thread_reg(tid, ThreadCtrl), CtrlStep, RespOkay);
     limit = cycle + longint'(SettleCycles);
     do begin
       u_axi.read(thread_reg(tid, ThreadState), value, RespOkay);
     end while ((value[1:0] != TS_HALTED || u_trace.records[tid] == records) && cycle < limit &&
-               error_count == 0);
+               error_count == 0 && !reset_hit);
     repeat (8) @(posedge clk);
+    if (reset_hit) return;
     if (u_trace.records[tid] != records + 1) begin
       tb_error($sformatf("step %0d of T%0d gives %0d records, STATE %08h", i + 1, tid,
                          u_trace.records[tid] - records, value));
