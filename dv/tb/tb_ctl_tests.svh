@@ -285,6 +285,7 @@ task automatic step_packets(tid_t tid, int unsigned count);
   for (int unsigned i = 0; i < count && error_count == 0 && !reset_hit; i++) begin
     records = u_trace.records[tid];
     u_axi.write(thread_reg(tid, ThreadCtrl), CtrlStep, RespOkay);
+    if (reset_hit) return;
     limit = cycle + longint'(SettleCycles);
     do begin
       u_axi.read(thread_reg(tid, ThreadState), value, RespOkay);

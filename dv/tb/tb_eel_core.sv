@@ -523,6 +523,7 @@ module tb_eel_core
       any_started = 1;
       u_axi.write(thread_reg(tid_t'(t), ThreadPc), start_pc[t], RespOkay);
       if (t == step_thread) step_packets(tid_t'(t), step_count);
+      if (reset_hit) continue;
       if (t == resume_thread) resume_ignored(tid_t'(t));
       u_axi.write(thread_reg(tid_t'(t), ThreadCtrl), CtrlStart, RespOkay);
       if (t == resume_thread) resume_ignored(tid_t'(t));
