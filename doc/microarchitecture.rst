@@ -923,8 +923,10 @@ which of the two began to wait first (``older_q``).
   still counts.
 * A thread that is not waiting joins the queue, as its youngest member, in
   the E2 of an access that meets a lock or of a lock-read that is closed
-  (below). It waits on the banks of the requests that met the lock, or on
-  the banks that were closed to the lock-read.
+  (below). It waits on the TCM banks of all the requests of that access,
+  not only on the bank that met the lock, because a packet whose requests
+  touch two banks is served only when both are free. A thread whose
+  lock-read was closed waits on the banks that were closed to it.
 * A thread waits while the packet that joined is in E3, W, parked, woken and
   not yet re-issued, and while its replay is in R, E1 and E2, and again
   through E3 and W after each later attempt of the same packet. In the
@@ -934,10 +936,9 @@ which of the two began to wait first (``older_q``).
   exception or an interrupt, or is removed or abandoned. Its banks are then
   cleared, and its place in the queue is lost.
 * A waiting thread keeps its place when its replay is closed again or meets
-  a lock again. When its replay sends its requests, its banks become those
-  of the requests that met a lock, or else the TCM banks of all its requests,
-  so a replay that finds the bank free keeps it until the replay's
-  lock-read is decided. A younger packet of a waiting thread that meets a
+  a lock again. When its replay sends its requests, its banks become the
+  TCM banks of all its requests, so a replay that finds the bank free keeps
+  it until the replay's lock-read is decided. A younger packet of a waiting thread that meets a
   lock adds its banks, and the thread then also waits while that packet is
   in flight or parked, in the same place. A park of an older packet that
   removes the packet that joined ends the wait.

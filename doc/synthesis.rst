@@ -391,16 +391,17 @@ Results
 
 The figures are from ``make synth`` of the current sources with the
 constraints above, with the trace off. No latch and no combinational loop is
-found, no path runs from an input port to an output port, and every endpoint
-meets the 2.5 ns clock at the slow corner. The worst path is still the fetch
-request address, from the line window pointer ``hd_q`` of a fetch thread
-through the request arbiter to ``imem_req_o``. It has 39.1 ps now and had
-25.8 ps, 13.1 ps and 77.9 ps in the three runs before, although
-``eel_fetch`` did not change, so the difference is the spread of synthesis
-between runs. The sources before the S select and the R
-packet register moved into ``eel_fetch`` missed by 0.3 ps on the same outputs,
-when the request address was a mux on the encoded thread number. It is now an
-and-or over the one-hot fetch grant.
+found and no path runs from an input port to an output port. Five endpoints
+miss the 2.5 ns clock at the slow corner, by up to 5.2 ps. All of them are
+bits of the fetch request address, from the line window pointer ``hd_q`` of
+a fetch thread through the request arbiter of ``eel_fetch`` to
+``imem_req_o``. ``eel_fetch`` did not change, and the same path had 39.1 ps,
+25.8 ps, 13.1 ps and 77.9 ps in the runs on earlier sources, so it follows
+the spread of synthesis between runs. Two runs on the current sources gave
+the same -5.2 ps. The sources before the S select and the R packet register
+moved into ``eel_fetch`` missed by 0.3 ps on the same outputs, when the
+request address was a mux on the encoded thread number. It is now an and-or
+over the one-hot fetch grant.
 
 .. list-table::
    :header-rows: 1
@@ -408,9 +409,11 @@ and-or over the one-hot fetch grant.
    * - Result
      - Value
    * - Worst setup slack
-     - 39.1 ps
+     - -5.2 ps
+   * - Total negative slack
+     - -26.1 ps
    * - Failing endpoints
-     - 0 of 24058
+     - 5 of 24064
    * - Input-to-output paths
      - 0
 
@@ -422,13 +425,13 @@ queues (nine pre-decoded packets of 478 bits, each queue entry with its own
 which came from ``eel_sched``. ``eel_flow`` holds about 3000 flops, of which
 the running and the committed loop registers take 1024 and the PC, ELR, SSR
 and CAUSE of the four threads 512. Cell counts of units that did not change
-move by up to a few hundred cells between runs. ``eel_fetch`` grew from 85884
-cells in the run of the sources before the own-turn rule (277394 cells in
-all) to 90198 in the run after it and 93132 in the run of the current
-sources, after the scheduler began to read the head-valid and memop bits of
-its queues for that rule, with no change of its own. The cause was not
-analysed. The run of the current sources took 675 s of synthesis and 1147 s
-in all.
+move by up to a few hundred cells between runs. ``eel_fetch``, with no change
+of its own, had 85884 cells in the run of the sources before the own-turn
+rule, 90198 and 93132 in the two runs after it, after the scheduler began to
+read the head-valid and memop bits of its queues, and 86553 in both runs of
+the current sources. The cause was not analysed. The second run of the
+current sources took 2598 s of synthesis and 4317 s in all, on a machine
+shared with layouts and simulations.
 
 .. list-table::
    :header-rows: 1
@@ -437,19 +440,19 @@ in all.
      - Cells
      - Budget
    * - ``eel_fetch``
-     - 93132
+     - 86553
      - 30000
    * - ``eel_sched``
-     - 5122
+     - 5318
      - 10000
    * - ``eel_regfile``
-     - 96770
+     - 96299
      - 110000
    * - ``eel_xu`` X0
      - 23251
      - 28000
    * - ``eel_xu`` X1
-     - 23239
+     - 23213
      - 28000
    * - ``eel_du`` D0
      - 8182
@@ -461,10 +464,10 @@ in all.
      - 21610
      - 15000
    * - ``eel_ctl``
-     - 7104
+     - 7487
      - 8000
    * - Total
-     - 286515
+     - 280018
      - 240000
 
 The table gives the worst setup path of every stage in the units that set
@@ -480,12 +483,12 @@ end register.
      - End register
    * - S
      - ``eel_sched``
-     - 597.9
+     - 599.3
      - ``pipe_o`` (stage valid of R, from the routed interrupt request of
        ``eel_ctl``)
    * - R
      - ``eel_regfile``
-     - 584.5
+     - 617.3
      - ``opnd_o`` (load data from a port)
    * - R
      - ``eel_flow``
@@ -513,27 +516,27 @@ end register.
      - ``e3_q``
    * - E3
      - ``eel_sched``
-     - 1319.0
+     - 1319.1
      - ``wake_w_q`` (from ``dmem_wake_i``)
    * - W
      - ``eel_du`` D1
-     - 756.8
+     - 756.9
      - ``done_q`` (response code)
    * - W
      - ``eel_regfile``
-     - 706.0
+     - 727.8
      - ``value_q`` (commit enable)
    * - Other
      - ``eel_fetch``
-     - 175.5
-     - ``next_q`` (from the interrupt lines of ``eel_ctl``)
+     - 189.2
+     - ``head_q`` (from the interrupt lines of ``eel_ctl``)
    * - Other
      - ``eel_ctl``
-     - 613.8
+     - 677.3
      - ``irq_cfg_q`` (AXI address)
    * - Output
      - ``eel_fetch``
-     - 39.1
+     - -5.2
      - ``imem_req_o`` (from the line window pointer ``hd_q``)
 
 .. list-table::
@@ -542,15 +545,15 @@ end register.
    * - Port-to-flop path
      - Slack (ps)
    * - Load data to the E1 operands
-     - 584.5
+     - 617.3
    * - Retry code to the commit enables
-     - 752.8
+     - 727.8
    * - Response code to the DU replay entries
-     - 756.8
+     - 756.9
 
 Every path across units keeps its allowances. The grant runs from the
 summary flops of ``eel_fetch`` through the ``eel_sched`` hazard check and
-arbitration back into the ``eel_fetch`` select, two crossings, with 679.0 ps
+arbitration back into the ``eel_fetch`` select, two crossings, with 602.1 ps
 to spare. Before the move it ran from the scheduling configuration in
 ``eel_ctl`` through five crossings and was 86.5 ps short. The worst path
 through the E1 slot enables starts at the E1 micro-op register of a DU, whose
@@ -570,7 +573,7 @@ boundaries. ``syn/budget.py`` lists no path short of its allowances.
      - Allowance (ps)
      - Units in order
    * - ``grant``
-     - 819.0
+     - 742.1
      - 2
      - 140
      - ``eel_fetch``, ``eel_sched``, ``eel_fetch``

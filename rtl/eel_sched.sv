@@ -96,7 +96,7 @@ module eel_sched
   thread_vec_t                    entry_wait_d;
   thread_vec_t                    write_due;
   thread_vec_t                    woken;
-  bank_mask_t    [MaxThreads-1:0] met_banks;
+  thread_vec_t                    met;
   bank_mask_t    [MaxThreads-1:0] sent_banks;
   thread_vec_t                    sent;
   thread_vec_t                    closed;
@@ -309,7 +309,7 @@ module eel_sched
     lock_now_tid  = '0;
     lock_now_bank = '0;
     sent          = '0;
-    met_banks     = '0;
+    met           = '0;
     sent_banks    = '0;
     for (int p = 0; p < NumPorts; p++) begin
       logic [2:0] first;
@@ -334,8 +334,7 @@ module eel_sched
         for (int k = 0; k < 3; k++) begin
           if (tcm && lock_valid_q[k] && lock_tid_q[k] != dmem_req_i[p].tid &&
               (lock_bank_q[k] == first || lock_bank_q[k] == last)) begin
-            met_banks[dmem_req_i[p].tid][first] = 1'b1;
-            met_banks[dmem_req_i[p].tid][last]  = 1'b1;
+            met[dmem_req_i[p].tid] = 1'b1;
           end
         end
       end
@@ -366,9 +365,12 @@ module eel_sched
     end
   end
 
-  // A thread joins the queue as its youngest member. A replay that sends its
-  // requests takes their banks, which drops the other banks that a closed
-  // lock-read left it, and a younger packet of the thread only adds banks.
+  // A thread joins the queue as its youngest member. It waits on every TCM
+  // bank of the packet's requests, not only on the bank that met the lock,
+  // because a packet on two banks is served only when both are free. A
+  // replay that sends its requests takes their banks, which drops the other
+  // banks that a closed lock-read left it, and a younger packet of the
+  // thread only adds banks.
   always_comb begin
     older_d = older_q;
     for (int t = 0; t < MaxThreads; t++) begin
@@ -378,14 +380,12 @@ module eel_sched
       wait_banks_d[t] = wait_live[t] ? wait_banks_q[t] : '0;
       if (closed[t]) begin
         wait_banks_d[t] = waiting[t] ? wait_banks_q[t] : closed_e2_q;
-      end else if (sent[t] && met_banks[t] != '0) begin
-        wait_banks_d[t] = waiting[t] && !replay_e2 ? wait_banks_q[t] | met_banks[t] :
-                                                     met_banks[t];
-      end else if (sent[t] && replay_e2 && waiting[t]) begin
-        wait_banks_d[t] = sent_banks[t];
+      end else if (sent[t] && (met[t] || (replay_e2 && waiting[t]))) begin
+        wait_banks_d[t] = waiting[t] && !replay_e2 ? wait_banks_q[t] | sent_banks[t] :
+                                                     sent_banks[t];
       end
 
-      if ((closed[t] || (sent[t] && met_banks[t] != '0)) && !waiting[t]) begin
+      if ((closed[t] || met[t]) && !waiting[t]) begin
         for (int u = 0; u < MaxThreads; u++) begin
           older_d[u][t] = (u != t);
           older_d[t][u] = 1'b0;
@@ -411,8 +411,8 @@ module eel_sched
         closed_r |= wait_banks_q[u];
       end
     end
-    if (e != r && sent[e] && (waiting[e] ? older_q[e][r] || !waiting[r] : !waiting[r])) begin
-      closed_r |= met_banks[e];
+    if (e != r && met[e] && (waiting[e] ? older_q[e][r] || !waiting[r] : !waiting[r])) begin
+      closed_r |= sent_banks[e];
     end
     if (!valid_q[StR] || !first_q[StR] ||
         (sched_cfg_i.resv_en && sched_cfg_i.resv_tid == r)) begin
@@ -659,7 +659,7 @@ module eel_sched
     for (int s = StE1; s < NumStages; s++) begin
       wait_st_d[s] = wait_st_q[s-1];
     end
-    wait_st_d[StE3] = wait_st_q[StE2] || lock_closed_i != '0 || met_banks[tid_q[StE2]] != '0;
+    wait_st_d[StE3] = wait_st_q[StE2] || lock_closed_i != '0 || met[tid_q[StE2]];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
