@@ -413,8 +413,8 @@ module tb_sched
   function automatic bank_mask_t same_cycle_banks(thread_vec_t live, e2_event_t e2, int r);
     int e;
     e = int'(e2.tid);
-    if (!e2.valid || e2.closed || e == r) return '0;
-    if (queue_waits(live, e) ? queue_ahead(live, e, r) : !queue_waits(live, r)) return e2.met;
+    if (!e2.valid || e2.closed || e2.met == '0 || e == r) return '0;
+    if (queue_waits(live, e) ? queue_ahead(live, e, r) : !queue_waits(live, r)) return e2.sent;
     return '0;
   endfunction
 
@@ -438,12 +438,12 @@ module tb_sched
     if (!was_waiting[e] && (e2.closed || e2.met != '0)) begin
       wait_joins++;
       wait_since[e]    = wait_joins;
-      wait_banks[e]    = e2.closed ? e2.closed_banks : e2.met;
+      wait_banks[e]    = e2.closed ? e2.closed_banks : e2.sent;
       wait_by_close[e] = e2.closed;
       wait_owners[e]   = '0;
     end else if (was_waiting[e] && !e2.closed) begin
-      if (e2.met != '0) wait_banks[e] = e2.replay ? e2.met : wait_banks[e] | e2.met;
-      else if (e2.replay) wait_banks[e] = e2.sent;
+      if (e2.replay) wait_banks[e] = e2.sent;
+      else if (e2.met != '0) wait_banks[e] = wait_banks[e] | e2.sent;
     end
   endtask
 
