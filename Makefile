@@ -76,12 +76,13 @@ test-top: iss
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
 
 # random programs of new seeds, run outside CI, for example
-# make soak SOAK_FIRST=N SOAK_SEEDS=500 JOBS=2
+# make soak SOAK_FIRST=N SOAK_SEEDS=500 JOBS=2, or with SOAK_SHAPES=1,6 SOAK_CROWD=1
 .PHONY: soak
 SOAK_SEEDS ?= 100
 soak: iss
 	@test -n "$(SOAK_FIRST)" || { echo "soak: SOAK_FIRST, the first seed, is not set" >&2; exit 1; }
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --soak $(SOAK_SEEDS) --soak-first $(SOAK_FIRST)
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --soak $(SOAK_SEEDS) --soak-first $(SOAK_FIRST) \
+	  $(if $(SOAK_SHAPES),--soak-shapes $(SOAK_SHAPES)) $(if $(SOAK_CROWD),--soak-crowd)
 
 .PHONY: measure
 measure: iss

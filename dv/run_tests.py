@@ -49,6 +49,7 @@ class Run:
     inject_threads: int = 0xF
     reset_at: int = 0
     extra: tuple = ()
+    lock_wait: bool = True
 
     @property
     def tag(self):
@@ -223,6 +224,10 @@ SOAK_EARLIER_ROWS = 16
 SOAK_STREAM_FIRST = 8_100_000
 SOAK_TRAFFIC_ROWS = 18
 MEMOP_SHAPES = ("--memops", "--shared")
+# the lock_wait bound needs waits that end only when the access is served, which an interrupt
+# entry breaks, and a halt or a reservation of the control tests
+SOAK_ENTRY_SHAPES = ("--irq", "--traffic")
+SOAK_CONTROL_TESTS = ("+ctl=halt", "+ctl=sched")
 SOAK_PREFIX = "soak_"
 GENERATED_PREFIXES = ("rand_", SOAK_PREFIX)
 
@@ -1494,7 +1499,8 @@ def run_case(job, runs, tb_bin, iss_bin):
         port_log = work / f"rtl_{tag}.port"
         cmd = [str(tb_bin), f"+dir={image}", f"+log={rtl_log}", f"+tlog={timed_log}",
                f"+dmem_dump={memory_dump}"]
-        if "lock_wait" in config:
+        waits_checked = "lock_wait" in config and config_run.lock_wait
+        if waits_checked:
             cmd.append(f"+port_log={port_log}")
         if replay:
             cmd.append(f"+irq_log={line_log}")
@@ -1587,7 +1593,9 @@ def run_case(job, runs, tb_bin, iss_bin):
         problems += timing_problems(config, config_run, timed_log)
         problems += turn_problems(config, config_run, timed_log, image)
         problems += owed_problems(config, config_run, timed_log, line_log)
-        waited, wait_summary = lock_wait_problems(config, config_run, port_log)
+        waited, wait_summary = [], ""
+        if waits_checked:
+            waited, wait_summary = lock_wait_problems(config, config_run, port_log)
         problems += waited
         problems += park_problems(timed_log, text, "perf_clear" in config)
         control = config.get("ctl", "")
@@ -1926,20 +1934,42 @@ def soak_row(seed):
     return seed % len(SOAK_SHAPES)
 
 
+def soak_lock_wait(row):
+    options = SOAK_SHAPES[row]
+    return (any(item in MEMOP_SHAPES for item in options)
+            and not any(item in SOAK_ENTRY_SHAPES for item in options))
+
+
 # every thread ends with a load that parks on an l2 fill, which the reset in mid-traffic waits for
-def soak_shape(seed):
-    return SOAK_SHAPES[soak_row(seed)] + ("--l2-touch",)
+def soak_shape(seed, crowd=False):
+    options = SOAK_SHAPES[soak_row(seed)] + ("--l2-touch",)
+    if soak_lock_wait(soak_row(seed)):
+        options += ("--lock-wait",)
+    if crowd and any(item in MEMOP_SHAPES for item in options):
+        options += ("--crowd",)
+    return options
 
 
-def soak_cases(first, count):
+# with rows given, the seeds of other rows are passed over, so every seed keeps its program
+def soak_seeds(first, count, rows=None):
+    seeds = []
+    seed = first
+    while len(seeds) < count:
+        if rows is None or soak_row(seed) in rows:
+            seeds.append(seed)
+        seed += 1
+    return seeds
+
+
+def soak_cases(seeds, crowd=False):
     require_file(RANDPROG, "random program generator")
     out_dir = TB_BUILD / "soak"
     out_dir.mkdir(parents=True, exist_ok=True)
     cases = []
-    for seed in range(first, first + count):
+    for seed in seeds:
         case = out_dir / f"{SOAK_PREFIX}{seed}.eas"
         code, text = run([sys.executable, str(RANDPROG), "--seed", str(seed), "-o", str(case)]
-                         + list(soak_shape(seed)))
+                         + list(soak_shape(seed, crowd)))
         if code != 0:
             raise Setup(f"randprog.py --seed {seed} failed\n{tail(text)}")
         cases.append(case)
@@ -1964,7 +1994,8 @@ def soak_runs(seed):
     runs = [Run(0, tb_seed()), Run(1, tb_seed())]
     runs += [Run(mode, tb_seed(), **injection()) for mode in (0, 1)]
     for extra in (("+ctl=halt",), ("+ctl=sched",), ("+axi_overlap=50",)):
-        runs.append(Run(rng.randint(0, 1), tb_seed(), **injection(), extra=extra))
+        runs.append(Run(rng.randint(0, 1), tb_seed(), **injection(), extra=extra,
+                        lock_wait=not set(extra) & set(SOAK_CONTROL_TESTS)))
     runs.append(Run(rng.randint(0, 1), tb_seed(), **injection(), reset_at=rng.randint(20, 80)))
     if any(item in MEMOP_SHAPES for item in soak_shape(seed)):
         runs.append(Run(rng.randint(0, 1), tb_seed(), **injection(), reset_at=rng.randint(1, 40),
@@ -1972,7 +2003,7 @@ def soak_runs(seed):
     return runs
 
 
-def soak_summary(results, first, count):
+def soak_summary(results, seeds, crowd=False):
     lines = []
     for mode in (0, 1):
         rows = [row for row in results if row[1].startswith(f"mode={mode} ")]
@@ -1980,7 +2011,8 @@ def soak_summary(results, first, count):
         lines.append(f"mode {mode}: {len(rows)} runs, {passed} passed, {len(rows) - passed} failed")
     other = [row for row in results if not row[1].startswith("mode=")]
     failing = sorted({row[0] for row in results if not row[2]})
-    text = (f"SOAK {count} programs, seeds {first} to {first + count - 1}; " + "; ".join(lines)
+    text = (f"SOAK {len(seeds)} programs{' crowded' if crowd else ''}, seeds {seeds[0]} to "
+            f"{seeds[-1]}; " + "; ".join(lines)
             + f"; {len(other)} assembly or ISS failures; failing programs: "
             + (" ".join(failing) or "none"))
     shapes = {}
@@ -2081,6 +2113,10 @@ def main():
                         help="run COUNT random programs of new seeds instead of the suite")
     parser.add_argument("--soak-first", type=int, metavar="SEED",
                         help="first seed of --soak, required with it")
+    parser.add_argument("--soak-shapes", metavar="ROWS",
+                        help="comma-separated shape rows of --soak, whose seeds alone are run")
+    parser.add_argument("--soak-crowd", action="store_true",
+                        help="crowd the memops of --soak programs onto one or two banks")
     parser.add_argument("filters", nargs="*", help="run the cases whose names contain one of these")
     args = parser.parse_args()
     soak = args.soak is not None
@@ -2088,6 +2124,16 @@ def main():
                  or args.filters):
         parser.error("--soak takes a count of at least 1 and --soak-first, and no filters, "
                      "--quick or --measure")
+    rows = None
+    if args.soak_shapes is not None:
+        try:
+            rows = {int(item) for item in args.soak_shapes.split(",")}
+        except ValueError:
+            rows = set()
+        if not soak or not rows or not rows <= set(range(len(SOAK_SHAPES))):
+            parser.error(f"--soak-shapes takes rows 0 to {len(SOAK_SHAPES) - 1}, with --soak")
+    if args.soak_crowd and not soak:
+        parser.error("--soak-crowd takes --soak")
     if args.build:
         BUILD = Path(args.build).resolve()
         TB_BUILD = BUILD / "tb"
@@ -2106,7 +2152,8 @@ def main():
 
         cases = sorted(CASES.glob("*.eas"))
         if soak:
-            cases = soak_cases(args.soak_first, args.soak)
+            seeds = soak_seeds(args.soak_first, args.soak, rows)
+            cases = soak_cases(seeds, args.soak_crowd)
         elif args.measure:
             cases = [case for case in cases if case.stem in MEASURE_CASES]
         else:
@@ -2178,7 +2225,7 @@ def main():
                 shutil.rmtree(TB_BUILD / "run" / job.name, ignore_errors=True)
 
     if soak:
-        print(soak_summary(results, args.soak_first, args.soak))
+        print(soak_summary(results, seeds, args.soak_crowd))
     elif args.measure or (not args.quick and not args.filters):
         rows, lines = measure(finished)
         for row in rows:

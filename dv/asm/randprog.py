@@ -64,6 +64,12 @@ SHARED_SLOTS = 16
 SHARED_KINDS = ["add", "add", "add", "or", "and"]
 MEMOP_NAMES = {1: "memb", 2: "memh", 4: "memw"}
 
+# the crowd option: every memop of every thread goes to one or two TCM banks, the shared ones
+# in loops of 4 to 12 passes, and the memop shapes are drawn more often
+BANK_BYTES = 8
+BANKS = 8
+CROWD_SHAPES = ("memops", "shared")
+
 # bit-reversed buffers at the 64 KB-aligned bases that bitrev needs, one block per thread
 BREV_TCM = 0x0000_0000
 BREV_L2 = 0x1000_0000
@@ -121,11 +127,14 @@ XU_PLAIN = {
 
 
 class Generator:
-    def __init__(self, seed, shapes=(), touch=False):
+    def __init__(self, seed, shapes=(), touch=False, lock_wait=False, crowd=False):
         self.rng = random.Random(seed)
         self.label_count = 0
         self.shapes = set(shapes)
         self.touch = touch
+        self.lock_wait = lock_wait
+        self.crowd = crowd
+        self.crowd_banks = []
         self.shared_words = []
         self.shared_operand = {}
         self.subroutines = {}
@@ -289,6 +298,9 @@ class Generator:
         rng = self.rng
         name, size = rng.choice(MEMOP_SIZES)
         offset = rng.randrange(0, min(DATA_BYTES, 64 * size), size)
+        if self.crowd_banks:
+            row = offset // (BANK_BYTES * BANKS) * BANK_BYTES * BANKS
+            offset = row + BANK_BYTES * rng.choice(self.crowd_banks) + offset % BANK_BYTES
         base = CIRC_TCM if "addressing" in self.shapes and rng.random() < 0.3 else 1
         if rng.random() < 0.6:
             operand = f"r{rng.choice(DATA_REGS)}"
@@ -330,6 +342,10 @@ class Generator:
     def pick_shared(self):
         rng = self.rng
         slots = sorted(rng.sample(range(SHARED_SLOTS), rng.randint(3, 6)))
+        if self.crowd_banks:
+            per_bank = BANK_BYTES // 4
+            slots = [per_bank * bank + index for bank in sorted(self.crowd_banks)
+                     for index in range(per_bank)]
         return [{"address": SHARED_REGION + 4 * slot, "size": rng.choice([1, 2, 4]),
                  "kind": rng.choice(SHARED_KINDS), "value": 0} for slot in slots]
 
@@ -363,8 +379,13 @@ class Generator:
     # only at the top level of a thread, where the generator knows how often a packet runs
     def shared_block(self, tid, lines):
         rng = self.rng
-        if rng.random() < 0.3:
+        if self.crowd and rng.random() < 0.7:
+            times = rng.randint(4, 12)
+        elif rng.random() < 0.3:
             times = rng.randint(2, 4)
+        else:
+            times = 1
+        if times > 1:
             body = self.label(tid)
             lines.append(f"  loop0 {body}, {times}")
             lines.append(f"{body}:")
@@ -733,7 +754,11 @@ class Generator:
 
     def shaped(self, tid, lines):
         rng = self.rng
-        shape = rng.choice(sorted(self.shapes & set(PACKET_SHAPES)))
+        crowded = sorted(self.shapes & set(CROWD_SHAPES))
+        if self.crowd and crowded and rng.random() < 0.6:
+            shape = rng.choice(crowded)
+        else:
+            shape = rng.choice(sorted(self.shapes & set(PACKET_SHAPES)))
         if shape == "loops":
             return self.loop_block(tid, lines)
         if shape == "shared":
@@ -789,7 +814,7 @@ class Generator:
             lines.append(f"  li r{STACK}, {TCM_REGION + tid * TCM_STRIDE + STACK_OFFSET:#x}")
             emitted += self.call_site(tid, lines, target=self.subroutines[tid][0][1], plain=True)
         while emitted < packets:
-            if self.shapes & set(PACKET_SHAPES) and rng.random() < 0.35:
+            if self.shapes & set(PACKET_SHAPES) and rng.random() < (0.5 if self.crowd else 0.35):
                 emitted += self.shaped(tid, lines)
                 continue
             choice = rng.random()
@@ -1067,9 +1092,15 @@ class Generator:
         if self.shapes or threads != 4:
             lines[0] += f", with {', '.join(sorted(self.shapes)) or 'no other shapes'} on {threads} threads"
         tids = list(range(4)) if threads == 4 else sorted(rng.sample(range(4), threads))
+        if self.crowd:
+            self.crowd_banks = rng.sample(range(BANKS), rng.randint(1, 2))
         for tid in tids:
             lines.append(f".thread {tid}, thread{tid}")
         lines.append(".config max_cycles=200000")
+        # no thread is reserved, so every other thread's holds count, and a load or store
+        # that shares the bank leaves the new holds unbounded
+        if self.lock_wait:
+            lines.append(f".config lock_wait=*:{threads - 1}")
         if "irq" in self.shapes:
             lines.append(f".config irq={self.irq_config(tids)}")
         if "traffic" in self.shapes:
@@ -1117,6 +1148,10 @@ def main():
     parser.add_argument("--packets", type=int, default=60)
     parser.add_argument("--threads", type=int, default=4, choices=range(1, 5))
     parser.add_argument("--l2-touch", action="store_true")
+    parser.add_argument("--lock-wait", action="store_true",
+                        help="bound the holds that a wait for a locked bank meets")
+    parser.add_argument("--crowd", action="store_true",
+                        help="memops on one or two banks, drawn more often")
     for shape in SHAPES:
         parser.add_argument(f"--{shape}", action="store_true")
     parser.add_argument("-o", "--output")
@@ -1130,8 +1165,13 @@ def main():
     shapes = [shape for shape in SHAPES if getattr(args, shape)]
     if "traffic" in shapes and set(shapes) & set(TRAFFIC_EXCLUDES):
         parser.error(f"--traffic takes none of --{', --'.join(TRAFFIC_EXCLUDES)}")
-    text = Generator(args.seed, shapes, args.l2_touch).program(args.seed, args.packets,
-                                                             args.threads)
+    # an interrupt entry gives up a retried access, and the wait with it
+    if args.lock_wait and set(shapes) & {"irq", "traffic"}:
+        parser.error("--lock-wait takes neither --irq nor --traffic")
+    if args.crowd and not set(shapes) & set(CROWD_SHAPES):
+        parser.error("--crowd needs --memops or --shared")
+    text = Generator(args.seed, shapes, args.l2_touch, args.lock_wait, args.crowd).program(
+        args.seed, args.packets, args.threads)
     if args.output:
         with open(args.output, "w") as handle:
             handle.write(text)
