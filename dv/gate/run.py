@@ -250,6 +250,27 @@ def stat_problems(stats, dretry, iretry, needs):
     return problems
 
 
+# The data log as the port log of the core testbench, for the lock_wait check of dv/run_tests.py.
+# Every request is answered two cycles after the cycle of its row, and the rows are in request
+# order, which is answer order.
+def port_rows(dlog_text):
+    kinds = {(0, 0, 0): "read", (1, 0, 0): "write", (0, 1, 0): "lock", (1, 0, 1): "unlock"}
+    sizes = {1: "b", 2: "h", 4: "w", 8: "d"}
+    codes = {0: "ok", 1: "retry", 2: "error"}
+    rows = []
+    for line in dlog_text.splitlines():
+        match = DLOG_RE.fullmatch(line)
+        if not match:
+            raise ValueError(f"unparsed data log line '{line}'")
+        cycle, tid, port, code, we, lock, unlock = (int(match.group(index)) for index in range(1, 8))
+        kind = kinds.get((we, lock, unlock))
+        if kind is None or code not in codes or int(match.group(9)) not in sizes:
+            raise ValueError(f"data log line '{line}' has no port log row")
+        rows.append(f"{cycle + 2} T{tid} p{port} {kind} {match.group(8)} {sizes[int(match.group(9))]} "
+                    f"{codes[code]}\n")
+    return "".join(rows)
+
+
 def irq_items(config):
     items = []
     for item in config.get("irq", "").split(","):
@@ -528,6 +549,16 @@ def run_case(binary, iss_binary, build, case, mode, seed, dretry, iretry, swake,
         return label, ["the testbench wrote no results or no data log"], seconds
 
     problems = stat_problems(run_stats(text), dretry, iretry, needs)
+    if "lock_wait" in config:
+        port_log = folder / "ports.log"
+        try:
+            port_log.write_text(port_rows(dlog.read_text()))
+        except ValueError as problem:
+            return label, problems + [f"lock_wait: {problem}"], seconds
+        waited, summary = run_tests.lock_wait_problems(config, run_tests.Run(mode, seed), port_log)
+        problems += waited
+        if summary:
+            print(f"gatesim: {label}, {summary}", flush=True)
     if step_thread is not None:
         if f"GATE INFO stepped T{step_thread} {step_count} packets" not in text:
             problems.append("the steps did not finish")
