@@ -1316,21 +1316,18 @@ list it then assembles the case, runs the instruction-set simulator, runs the
 testbench and compares the results with the simulator. It runs ``JOBS`` runs
 at a time. The netlist is never committed, and the runs are not part of CI.
 
-On the netlist of the current sources (286515 cells) six runs passed with
-two and three jobs, each with registers and memory equal to the ISS and every
-control output known after reset, and ``k_sad`` with outputs equal to the
-NumPy model: ``k_sad`` in mode 0 (seed 11, 10/10/2, 2025 cycles) and mode 1
-(seed 12, 10/10/2, 1837 cycles), ``c_memop_shared`` in mode 0 (seed 11,
-10/10/2, 1047 cycles) and mode 1 (seed 12, 10/10/2, 1067 cycles), and
-``four_threads`` in mode 0 (seed 1, no injection, 788 cycles) and mode 1
-(seed 13, 10/10/2). The testbench's data memory model now names the bank
-count of ``tb_pkg``, because ``eel_pkg`` declares the same name and Icarus
-rejected it as ambiguous. The other runs of the list were not run on this
-netlist.
-
-On the netlist before it (281673 cells, with the own-turn rule
-of interleaved mode) six runs passed, each with registers and memory equal
-to the ISS and every control output known after reset:
+The netlist of the current sources has 280558 cells and contains the queue
+of threads waiting for a TCM bank (``doc/microarchitecture.rst``, Memops).
+It was copied into the build folder of ``make gatesim`` and run with
+``dv/gate/run.py --netlist NETLIST --build build/gate --jobs 2`` and
+``--only`` for the cases of the list, in five calls (``c_memop_shared`` with
+``four_threads``, ``k_sad``, ``i_irq_latency``, ``a_step`` with
+``a_debug_regs``, and ``k_fir``). The two runs of ``c_memop_queue_four``
+were made with ``--case c_memop_queue_four --seed 1`` and ``--mode 0`` or
+``--mode 1``, one job each, in build folders of their own. At most two runs
+were simulated at a time on a loaded machine. Each call compiled the netlist
+in about three minutes, which the times of the table leave out. The testbench
+ran 190 to 280 cycles a minute, and ``k_fir`` only about 62.
 
 .. list-table::
    :header-rows: 1
@@ -1340,51 +1337,136 @@ to the ISS and every control output known after reset:
      - Seed
      - Data, fetch retry rate, spurious wake rate
      - Cycles
-     - Run with
-   * - ``k_sad``
+     - Time (min)
+     - Result
+   * - ``c_memop_shared``
+     - 0
+     - 11
+     - 10 %, 10 %, 2 %
+     - 903
+     - 3.6
+     - Pass
+   * - ``c_memop_shared``
+     - 1
+     - 12
+     - 10 %, 10 %, 2 %
+     - 1247
+     - 4.8
+     - Fail, lock retries in one thread only
+   * - ``four_threads``
      - 0
      - 1
      - none
-     - 1485
-     - ``--case k_sad --mode 0``
+     - 788
+     - 3.1
+     - Pass
+   * - ``four_threads``
+     - 1
+     - 13
+     - 10 %, 10 %, 2 %
+     - 832
+     - 3.2
+     - Pass
    * - ``k_sad``
      - 0
      - 11
      - 10 %, 10 %, 2 %
      - 2025
-     - ``--only k_sad``
+     - 8.7
+     - Pass
    * - ``k_sad``
      - 1
      - 12
      - 10 %, 10 %, 2 %
      - 1837
-     - ``--only k_sad``
-   * - ``c_memop_shared``
+     - 8.3
+     - Pass
+   * - ``i_irq_latency``
      - 0
-     - 11
+     - 1
+     - none
+     - 7248
+     - 38.1
+     - Pass
+   * - ``i_irq_latency``
+     - 1
+     - 1
+     - none
+     - 7248
+     - 38.3
+     - Pass
+   * - ``a_step``
+     - 0
+     - 1
+     - none
+     - 1486
+     - 5.3
+     - Pass
+   * - ``a_step``
+     - 1
+     - 12
      - 10 %, 10 %, 2 %
-     - 1155
-     - ``--only c_memop_shared``
-   * - ``i_irq_latency``
+     - 1438
+     - 5.2
+     - Pass
+   * - ``a_debug_regs``
      - 0
      - 1
      - none
-     - 7248
-     - ``--only i_irq_latency``
-   * - ``i_irq_latency``
+     - 1294
+     - 5.8
+     - Pass
+   * - ``a_debug_regs``
+     - 1
+     - 12
+     - 10 %, 10 %, 2 %
+     - 1310
+     - 6.0
+     - Pass
+   * - ``c_memop_queue_four``
+     - 0
+     - 1
+     - none
+     - 1976
+     - 9.2
+     - Pass
+   * - ``c_memop_queue_four``
      - 1
      - 1
      - none
-     - 7248
-     - ``--only i_irq_latency``
+     - 2284
+     - 9.8
+     - Pass
 
-The ``k_sad`` outputs equal the NumPy model, ``c_memop_shared`` took 57 lock
-retries in three threads, and each ``i_irq_latency`` run replayed its 18
-interrupt entries in the ISS. The runs took 9 to 62 minutes each, two at a
-time on a loaded machine. ``k_fir``, ``soak_9``, ``c_replay_other_thread``,
-``four_threads``, ``a_step``, ``a_debug_regs`` and ``c_memop_shared`` in
-mode 1 were not run to a verdict on this netlist and were stopped for time.
-The table below is of the netlist of the sources before that rule.
+Every run that passed ended with registers and memory equal to the ISS and
+every control output known after reset. The ``k_sad`` outputs equal the
+NumPy model, each ``i_irq_latency`` run replayed its 18 interrupt entries in
+the ISS, and both ``a_step`` runs finished their seven steps with PC and
+the registers equal to the ISS after each. ``c_memop_shared`` in mode 1 also
+ended with registers and memory equal to the ISS, but it fails the event
+check of its list entry, because only T1 was retried on a locked bank and
+the run needs such retries in two threads. A lock-read closed in ``eel_du``
+never reaches the port, so the memops of this case meet a lock at the port
+only rarely (two retries in mode 0 and one in mode 1, against 57 in
+mode 0 on the netlist of 281673 cells). For the same reason both runs of
+``c_memop_queue_four`` met the ``lock_wait`` bound of 1:3 with a single wait
+seen at the ports (``lock_wait waits=1 most=1:1``), so the bound was checked
+on that wait only.
+
+The two ``k_fir`` runs were stopped by hand after 32 minutes side by side, at
+cycle 1988 in mode 0 and 2093 in mode 1, because at about 62 cycles a minute
+they would have needed well over an hour. Up to then the writes of every
+thread equalled the first of its 64 groups of stores in the ISS log by
+address and size (27 or 28 groups in mode 0, 15 to 19 in mode 1), but the
+runs have no verdict. ``c_replay_other_thread`` and ``soak_9`` were not run
+on this netlist.
+
+Before the queue, ``i_irq_latency`` passed in both modes with the same
+cycle counts on the netlist of 281673 cells, and ``k_sad``, ``c_memop_shared``
+and ``four_threads`` passed in both modes on the netlist of 286515 cells.
+
+The list of ``dv/gate/run.py`` holds the runs below, each with the events
+that its data model must see at least once.
 
 .. list-table::
    :header-rows: 1
@@ -1543,7 +1625,10 @@ writes in the simulator log together with R0, SCHED (C17) and TID (C18), or
 the whole window (R0 to R31, C0 to C18 but PC) for a thread that takes
 interrupts. Finally it writes every non-zero word of the TCM and the L2. The
 data model writes every request it decides to a data log, with its cycle,
-thread, port and answer.
+thread, port and answer. For a case with ``lock_wait`` the runner turns the
+data log into the port log of the core testbench, with every answer two
+cycles after its request, and applies the bound as ``dv/run_tests.py`` does
+(``dv/tb/README.rst``, Lock waits).
 
 Interrupts and control tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
