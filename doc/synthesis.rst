@@ -1319,9 +1319,14 @@ list it then assembles the case, runs the instruction-set simulator, runs the
 testbench and compares the results with the simulator. It runs ``JOBS`` runs
 at a time. The netlist is never committed, and the runs are not part of CI.
 
-The netlist of the current sources has 280558 cells and contains the queue
-of threads waiting for a TCM bank (``doc/microarchitecture.rst``, Memops).
-It was copied into the build folder of ``make gatesim`` and run with
+The runs below were made on a netlist of 280558 cells that contains the
+queue of threads waiting for a TCM bank (``doc/microarchitecture.rst``,
+Memops), synthesized from the sources before the last two changes of
+``eel_sched``. Those end a wait when an older packet's park removes the
+packet that joined the queue, and let a waiting thread wait on every bank of
+its packet's requests. Both change only the wait state of the scheduler, and
+no gate-level run was made on the netlist of the current sources. The netlist
+was copied into the build folder of ``make gatesim`` and run with
 ``dv/gate/run.py --netlist NETLIST --build build/gate --jobs 2`` and
 ``--only`` for the cases of the list, in five calls (``c_memop_shared`` with
 ``four_threads``, ``k_sad``, ``i_irq_latency``, ``a_step`` with

@@ -84,7 +84,7 @@ sources where that document gives earlier ones.
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make test` |
 | Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | not met: worst setup slack -5.2 ps (TNS -26.1 ps), 5 of 24064 endpoints failing, all of them the fetch request address `imem_req_o` from `eel_fetch`, whose RTL did not change; no input-to-output path; with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load. Two runs on the current sources gave the same figure (Known issues) | `make synth` (`doc/synthesis.rst`) |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. With the port delays kept after the clock tree, eight of the nine layout units are routed with no DRC violation and meet setup and hold at both corners: `eel_du`, `eel_xu`, `eel_fetch_issue`, `eel_bypass`, `eel_ctl`, `eel_flow`, `eel_fetch` at one thread and `eel_sched` (worst setup +8.4 ps at WC in `eel_bypass`, worst hold +3.9 ps at BC in `eel_du`). `eel_regfile` at two threads and 16 registers has not finished a layout in two attempts; its best figure is +41.4 ps of setup at WC after global routing in the second, which was stopped in its first detailed-routing pass | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
-| Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | On the netlist of the current sources (286515 cells) six runs pass against the ISS: `k_sad` in both modes with data and fetch retries (outputs equal to the NumPy model), `c_memop_shared` in both modes with retries, and `four_threads` in both modes. The interrupt and debug runs of the list (`i_irq_latency`, `a_step`, `a_debug_regs`) and `k_fir`, `c_replay_other_thread` and `soak_9` were not run on this netlist; on earlier netlists they passed where they had a verdict (`doc/synthesis.rst`). Every control output known after reset | `dv/gate/run.py --only` with `k_sad`, `c_memop_shared` and `four_threads` on the current netlist (`doc/synthesis.rst`) |
+| Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | On a netlist with the queue of waiting threads (280558 cells, the sources before the last two changes of the scheduler's wait state; no run was made on the netlist of the current sources) 13 runs pass against the ISS: `four_threads`, `k_sad` (outputs equal to the NumPy model), `i_irq_latency` (18 entries replayed), `a_step`, `a_debug_regs` and `c_memop_queue_four` (with `lock_wait`) in both modes, and `c_memop_shared` in mode 0. `c_memop_shared` in mode 1 ends equal to the ISS but fails the event check of its list entry, lock retries in two threads (Known issues). `k_fir` was stopped without a verdict, and `c_replay_other_thread` and `soak_9` were not run. Every control output known after reset | `dv/gate/run.py --only` and `--case` on that netlist (`doc/synthesis.rst`, Gate-level check) |
 | Cells of `eel_fetch`: 30000 | 86553, over | `make synth` |
 | Cells of `eel_sched`: 10000 | 5318 | `make synth` |
 | Cells of `eel_regfile`: 110000 | 96299 | `make synth` |
@@ -190,18 +190,22 @@ unit, which the layout item below does not meet.
   answers ERROR by address only.
 - The `$isunknown` assertions on the ports cannot fail under Verilator, which
   simulates two states, so known control outputs are checked only by the
-  gate-level runs in Icarus (`make gatesim`). On the current netlist six
-  runs have a verdict: `k_sad`, `c_memop_shared` and `four_threads` in both
-  modes; no interrupt or debug run was made on it. On the netlist before it
-  (281673 cells) `i_irq_latency` passed in both modes, and on the netlist of
-  the sources before the own-turn rule (277394 cells) 15 runs have a
-  verdict. They include bank
-  conflicts, L2 misses in all four threads of one program, lock retries of
-  several threads, `k_fir` in both modes, the
-  interrupts of reserved thread 0 in mode 1 only (`i_irq_latency`, without
-  injected retries), single steps with window reads (`a_step`) in both modes
-  and a halt with window reads and writes (`a_debug_regs`) in mode 0 only, but
-  no reset in mid-traffic and none of the control tests of the `ctl` key.
+  gate-level runs in Icarus (`make gatesim`). No run was made on the
+  netlist of the current sources. On the netlist of the sources before the
+  last two changes of the scheduler's wait state (280558 cells) 14 runs have
+  a verdict: the interrupts of reserved thread 0 (`i_irq_latency`), single
+  steps (`a_step`), a halt with window reads and writes (`a_debug_regs`),
+  `k_sad`, `four_threads` and `c_memop_queue_four` in both modes and
+  `c_memop_shared` in both, of which mode 1 fails only its event check.
+  `k_fir` has no verdict on it, and on the netlist of the sources before the
+  own-turn rule (277394 cells) it passed in both modes. No gate-level run
+  has a reset in mid-traffic or a control test of the `ctl` key.
+- `c_memop_shared` in mode 1 at gate level fails the event check of its list
+  entry, which needs lock retries in two threads, although its registers and
+  memory equal the ISS. A lock-read held back for a waiting thread never
+  reaches the port, so the memops of this case now meet a lock at the port
+  only rarely (one retry in mode 1 and two in mode 0, against 57 on an
+  earlier netlist). The entry was not changed.
   The netlist has no commit trace, so the gate-level testbench
   ends a pulse at the handler's data request to an entry mark instead of at the
   entry, places the entries for the ISS replay from the writes of the thread,
