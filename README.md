@@ -97,7 +97,7 @@ sources where that document gives earlier ones.
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (807 points), branches 99.9% (901 of 902; the saturation of a request age that only feeds the `IrqLatency` assertion), all 39 test-plan and 13 RTL cover points hit, on the current sources | `make coverage` (`doc/coverage.rst`) |
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed and row 9 proved equivalent with eqy, none waived, on the current sources | `make mutants` (`doc/mutants.rst`) |
 | Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 43 of 43 runs give their expected result on the current sources (981 s with two jobs), the registered W decision, the reserved thread's interrupt entry, the entry holds of both modes, the memop hold of dynamic mode and the lock-read closed in E1 of interleaved mode included. Two of the runs set three threads and show that the memop starvation bound fails there (Known issues) | `make model` (`doc/models.rst`) |
-| Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | On the current sources 120 new programs, three of each of the twenty shapes in two campaigns, 1038 runs in both modes with control tests, overlapping AXI transfers and resets in mid-traffic, none failed. The three programs that failed in the campaign before the own-turn rule of interleaved mode (13-cycle `IrqLatency` stops of two forms fixed since) pass all their runs, the failing ones included. No run differed from the ISS, hung or showed an X. The earlier campaigns (2760, 1600 and 133 programs) are in `dv/tb/README.rst` | `make soak SOAK_FIRST=8300000 SOAK_SEEDS=60` and `make soak SOAK_FIRST=8400000 SOAK_SEEDS=60`, the reruns with `dv/run_tests.py --soak 1` (`dv/tb/README.rst`) |
+| Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | On the queue of waiting threads, 750 new programs of three and four threads (550 with their memops crowded onto one or two TCM banks), 6750 runs in both modes with control tests, overlapping AXI transfers and resets in mid-traffic, and the `lock_wait` bound in 3402 runs of programs without interrupts. Three runs failed: a store packet on two banks starved in interleaved mode behind a memop loop alternating between them, fixed since (the thread now waits on every bank of its packet; the program and `c_memop_queue_store_two_banks` pass), and two runs whose reset found no L2 access in flight, a limit of the crowded stimulus. No run differed from the ISS or hung. The campaigns on earlier sources are in `dv/tb/README.rst` | `make soak` with `SOAK_SHAPES` and `SOAK_CROWD=1`, seeds from 8500000 (`dv/tb/README.rst`) |
 | CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 43.2 minutes on the current sources from a fresh clone with an empty HOME, with four jobs on eight cores; 49 minutes on two cores on the sources before the last interrupt and debug changes | `.ci/run` |
 
 The four performance figures and the fairness report are those of the
