@@ -135,6 +135,12 @@ unit, which the layout item below does not meet.
   figure. Timed alone with its budgets on the same netlist, `eel_fetch`
   misses setup by 0.4 ps on the same outputs, and its layout at one thread
   meets setup by +40.5 ps.
+- Two runs of the crowded soak (`SOAK_CROWD=1`) fail in the testbench, not
+  in the core: `soak_8504109` and `soak_8504549` with `+reset_at` reach their
+  first L2 access only after the 4000-cycle window in which the testbench
+  looks for traffic in flight to reset into, and stop with `reset at cycle
+  ... without data_in_flight, l2_waiting, axi_in_flight`. The crowded
+  stimulus was not changed, so that the recorded programs stay as run.
 - The RTL is not formatted with Verible. `verible-verilog-format --verify`
   with its default options (no flags file is kept) would change 17 of the
   28 files of `rtl/`, about 1400 lines, most of them in `eel_core.sv`,
