@@ -391,17 +391,17 @@ Results
 
 The figures are from ``make synth`` of the current sources with the
 constraints above, with the trace off. No latch and no combinational loop is
-found and no path runs from an input port to an output port. Five endpoints
-miss the 2.5 ns clock at the slow corner, by up to 5.2 ps. All of them are
-bits of the fetch request address, from the line window pointer ``hd_q`` of
-a fetch thread through the request arbiter of ``eel_fetch`` to
-``imem_req_o``. ``eel_fetch`` did not change, and the same path had 39.1 ps,
-25.8 ps, 13.1 ps and 77.9 ps in the runs on earlier sources, so it follows
-the spread of synthesis between runs. Two runs on the current sources gave
-the same -5.2 ps. The sources before the S select and the R packet register
-moved into ``eel_fetch`` missed by 0.3 ps on the same outputs, when the
-request address was a mux on the encoded thread number. It is now an and-or
-over the one-hot fetch grant.
+found, no path runs from an input port to an output port, and every endpoint
+meets the 2.5 ns clock at the slow corner. The worst path is the fetch
+request address, from the line window pointer ``hd_q`` of a fetch thread
+through the request arbiter of ``eel_fetch`` to ``imem_req_o``, with 13.6 ps.
+``eel_fetch`` did not change, and the same path had 39.1 ps, 25.8 ps, 13.1 ps
+and 77.9 ps in runs on earlier sources, and -5.2 ps in two runs on the
+sources one and two scheduler changes before the current ones, so it follows
+the spread of synthesis between runs. The sources before the S select and
+the R packet register moved into ``eel_fetch`` missed by 0.3 ps on the same
+outputs, when the request address was a mux on the encoded thread number. It
+is now an and-or over the one-hot fetch grant.
 
 .. list-table::
    :header-rows: 1
@@ -409,11 +409,9 @@ over the one-hot fetch grant.
    * - Result
      - Value
    * - Worst setup slack
-     - -5.2 ps
-   * - Total negative slack
-     - -26.1 ps
+     - 13.6 ps
    * - Failing endpoints
-     - 5 of 24064
+     - 0 of 24064
    * - Input-to-output paths
      - 0
 
@@ -428,10 +426,11 @@ and CAUSE of the four threads 512. Cell counts of units that did not change
 move by up to a few hundred cells between runs. ``eel_fetch``, with no change
 of its own, had 85884 cells in the run of the sources before the own-turn
 rule, 90198 and 93132 in the two runs after it, after the scheduler began to
-read the head-valid and memop bits of its queues, and 86553 in both runs of
-the current sources. The cause was not analysed. The second run of the
-current sources took 2598 s of synthesis and 4317 s in all, on a machine
-shared with layouts and simulations.
+read the head-valid and memop bits of its queues, 86553 in the two runs of
+the sources just before the current ones, and 86013 in the run of the
+current sources. The cause was not analysed. The run of the current sources
+took 1851 s of synthesis and 3244 s in all, on a machine shared with layouts
+and simulations.
 
 .. list-table::
    :header-rows: 1
@@ -440,19 +439,19 @@ shared with layouts and simulations.
      - Cells
      - Budget
    * - ``eel_fetch``
-     - 86553
+     - 86013
      - 30000
    * - ``eel_sched``
-     - 5318
+     - 5175
      - 10000
    * - ``eel_regfile``
-     - 96299
+     - 96304
      - 110000
    * - ``eel_xu`` X0
      - 23251
      - 28000
    * - ``eel_xu`` X1
-     - 23213
+     - 23205
      - 28000
    * - ``eel_du`` D0
      - 8182
@@ -467,7 +466,7 @@ shared with layouts and simulations.
      - 7487
      - 8000
    * - Total
-     - 280018
+     - 279332
      - 240000
 
 The table gives the worst setup path of every stage in the units that set
@@ -483,12 +482,12 @@ end register.
      - End register
    * - S
      - ``eel_sched``
-     - 599.3
+     - 583.2
      - ``pipe_o`` (stage valid of R, from the routed interrupt request of
        ``eel_ctl``)
    * - R
      - ``eel_regfile``
-     - 617.3
+     - 601.7
      - ``opnd_o`` (load data from a port)
    * - R
      - ``eel_flow``
@@ -516,7 +515,7 @@ end register.
      - ``e3_q``
    * - E3
      - ``eel_sched``
-     - 1319.1
+     - 1319.7
      - ``wake_w_q`` (from ``dmem_wake_i``)
    * - W
      - ``eel_du`` D1
@@ -524,11 +523,11 @@ end register.
      - ``done_q`` (response code)
    * - W
      - ``eel_regfile``
-     - 727.8
+     - 726.4
      - ``value_q`` (commit enable)
    * - Other
      - ``eel_fetch``
-     - 189.2
+     - 186.3
      - ``head_q`` (from the interrupt lines of ``eel_ctl``)
    * - Other
      - ``eel_ctl``
@@ -536,7 +535,7 @@ end register.
      - ``irq_cfg_q`` (AXI address)
    * - Output
      - ``eel_fetch``
-     - -5.2
+     - 13.6
      - ``imem_req_o`` (from the line window pointer ``hd_q``)
 
 .. list-table::
@@ -545,15 +544,15 @@ end register.
    * - Port-to-flop path
      - Slack (ps)
    * - Load data to the E1 operands
-     - 617.3
+     - 601.7
    * - Retry code to the commit enables
-     - 727.8
+     - 726.4
    * - Response code to the DU replay entries
      - 756.9
 
 Every path across units keeps its allowances. The grant runs from the
 summary flops of ``eel_fetch`` through the ``eel_sched`` hazard check and
-arbitration back into the ``eel_fetch`` select, two crossings, with 602.1 ps
+arbitration back into the ``eel_fetch`` select, two crossings, with 666.1 ps
 to spare. Before the move it ran from the scheduling configuration in
 ``eel_ctl`` through five crossings and was 86.5 ps short. The worst path
 through the E1 slot enables starts at the E1 micro-op register of a DU, whose
@@ -573,7 +572,7 @@ boundaries. ``syn/budget.py`` lists no path short of its allowances.
      - Allowance (ps)
      - Units in order
    * - ``grant``
-     - 742.1
+     - 806.1
      - 2
      - 140
      - ``eel_fetch``, ``eel_sched``, ``eel_fetch``

@@ -82,17 +82,17 @@ sources where that document gives earlier ones.
 | MAC utilization: four threads running a 16-bit FIR with TCM hits sustain at least 90% of eight MACs per cycle (*Requirements*, Targets) | 93.7% (`k_fir`, 32 taps and 256 outputs per thread, interleaved), with no bank-conflict retry | `make test` |
 | Dynamic-mode speedup: one thread running dependent ALU-only packets reaches at least 1.8 times its interleaved packet rate (*Requirements*, Targets) | 2.00 (`m_dyn_chain`) | `make test` |
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make test` |
-| Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | not met: worst setup slack -5.2 ps (TNS -26.1 ps), 5 of 24064 endpoints failing, all of them the fetch request address `imem_req_o` from `eel_fetch`, whose RTL did not change; no input-to-output path; with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load. Two runs on the current sources gave the same figure (Known issues) | `make synth` (`doc/synthesis.rst`) |
+| Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +13.6 ps, 0 of 24064 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load. The worst path is the fetch request address `imem_req_o` of `eel_fetch`, whose slack moves between runs (-5.2 ps in two runs on two earlier versions of the scheduler's wait queue) | `make synth` (`doc/synthesis.rst`) |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. With the port delays kept after the clock tree, eight of the nine layout units are routed with no DRC violation and meet setup and hold at both corners: `eel_du`, `eel_xu`, `eel_fetch_issue`, `eel_bypass`, `eel_ctl`, `eel_flow`, `eel_fetch` at one thread and `eel_sched` (worst setup +8.4 ps at WC in `eel_bypass`, worst hold +3.9 ps at BC in `eel_du`). `eel_regfile` at two threads and 16 registers has not finished a layout in two attempts; its best figure is +41.4 ps of setup at WC after global routing in the second, which was stopped in its first detailed-routing pass | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
 | Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | On a netlist with the queue of waiting threads (280558 cells, the sources before the last two changes of the scheduler's wait state; no run was made on the netlist of the current sources) 13 runs pass against the ISS: `four_threads`, `k_sad` (outputs equal to the NumPy model), `i_irq_latency` (18 entries replayed), `a_step`, `a_debug_regs` and `c_memop_queue_four` (with `lock_wait`) in both modes, and `c_memop_shared` in mode 0. `c_memop_shared` in mode 1 ends equal to the ISS but fails the event check of its list entry, lock retries in two threads (Known issues). `k_fir` was stopped without a verdict, and `c_replay_other_thread` and `soak_9` were not run. Every control output known after reset | `dv/gate/run.py --only` and `--case` on that netlist (`doc/synthesis.rst`, Gate-level check) |
-| Cells of `eel_fetch`: 30000 | 86553, over | `make synth` |
-| Cells of `eel_sched`: 10000 | 5318 | `make synth` |
-| Cells of `eel_regfile`: 110000 | 96299 | `make synth` |
-| Cells of each `eel_xu`: 28000 | 23251 (X0), 23213 (X1) | `make synth` |
+| Cells of `eel_fetch`: 30000 | 86013, over | `make synth` |
+| Cells of `eel_sched`: 10000 | 5175 | `make synth` |
+| Cells of `eel_regfile`: 110000 | 96304 | `make synth` |
+| Cells of each `eel_xu`: 28000 | 23251 (X0), 23205 (X1) | `make synth` |
 | Cells of each `eel_du`: 9000 | 8182 (D0), 8103 (D1) | `make synth` |
 | Cells of `eel_flow`: 15000 | 21610, over | `make synth` |
 | Cells of `eel_ctl`: 8000 | 7487 | `make synth` |
-| Cells of the full core with the trace off: about 240000 | 280018, over | `make synth` |
+| Cells of the full core with the trace off: about 240000 | 279332, over | `make synth` |
 | Proofs at two threads and reduced register counts of the reservation bound, the scoreboard and commit atomicity (*Requirements*, Verification and sign-off) | 5 of 5 proofs pass on the current sources (two threads, eight registers in the register file), the fifth proving that the interrupt request flag of `eel_ctl`, on which the reservation bound's one left-out turn depends, is the valid bit of the next cycle's request. Each of the nine planted faults makes its proof fail | `make formal`, `formal/run.sh --faults` (`doc/formal.rst`) |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (807 points), branches 99.9% (901 of 902; the saturation of a request age that only feeds the `IrqLatency` assertion), all 39 test-plan and 13 RTL cover points hit, on the current sources | `make coverage` (`doc/coverage.rst`) |
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed and row 9 proved equivalent with eqy, none waived, on the current sources | `make mutants` (`doc/mutants.rst`) |
@@ -124,17 +124,6 @@ unit, which the layout item below does not meet.
   after global routing, its best figure. It needs the machine to itself for
   several hours. `eel_fetch` and `eel_regfile` are laid out at reduced sizes
   only, so no layout of the full-size units exists.
-- Full-core synthesis misses the 2.5 ns clock by 5.2 ps (`make synth`,
-  `doc/synthesis.rst`). The five failing endpoints are bits of the fetch
-  request address `imem_req_o`, from the line window pointer `hd_q` of a
-  fetch thread through the request arbiter of `eel_fetch`. `eel_fetch` did
-  not change; the same path had +39.1, +25.8, +13.1 and +77.9 ps in runs on
-  earlier sources, and `eel_fetch` now synthesizes to 86553 cells against
-  93132 before, so the figure follows the synthesis of the unchanged unit
-  from run to run. Two runs on the current sources gave -5.2 ps, the best
-  figure. Timed alone with its budgets on the same netlist, `eel_fetch`
-  misses setup by 0.4 ps on the same outputs, and its layout at one thread
-  meets setup by +40.5 ps.
 - Two runs of the crowded soak (`SOAK_CROWD=1`) fail in the testbench, not
   in the core: `soak_8504109` and `soak_8504549` with `+reset_at` reach their
   first L2 access only after the 4000-cycle window in which the testbench
@@ -161,13 +150,13 @@ unit, which the layout item below does not meet.
   The ISS does the same. This was found by reading the RTL and the ISS, and
   was not run.
 - Two units are over their cell budgets (`make synth`, `doc/synthesis.rst`).
-  `eel_fetch` has 86.6k cells against 30k: its four thread front ends take
+  `eel_fetch` has 86.0k cells against 30k: its four thread front ends take
   about 12k each (six 128-bit lines, the loop start lines and 32-bit loop
   arithmetic per thread), its nine queued pre-decoded packets about 27k, and
   it now also holds the S select and the R packet register. Reaching the
   budget needs line storage shared by the threads. `eel_flow` has 21.6k
   against 15k, mostly about 3000 flops of which the running and committed
-  loop registers take 1024. The full core has 280.0k cells against about
+  loop registers take 1024. The full core has 279.3k cells against about
   240k.
 - A debug micro-op is now never doomed or removed by a redirect, so a
   debug access to a halted thread always gets its answer. The case that needs
