@@ -638,15 +638,21 @@ outputs, and gained none, and the check finds no problem and no path short of
 its allowances.
 
 Each budgeted unit was timed alone with its budgets on the netlist of the
-current sources (``syn/synth.sh build/synth --check-budgets``). Every unit
-meets setup. Hold fails in ``eel_ctl``, on the 32 endpoints ``irq_raw_q``
-that ``irq_i`` reaches through one or two gates, by up to 32.5 ps. The 0 ps
-minimum input delay and the 20 ps hold uncertainty fail them in the full core
-as well, and layout adds the hold buffers. It also fails in ``eel_sched`` on
-its four performance outputs, by up to 37.7 ps: they now leave flops through
-one inverter (80.3 ps), against the minimum output delay kept from the table
-in which they were driven through logic. The layout of ``eel_sched`` repairs
-them (Layout, Results).
+current sources (``syn/synth.sh build/synth --check-budgets``), and
+``syn/budget.py --check`` finds no problem in the table and no path short of
+its allowances. Setup fails in ``eel_sched`` alone, on three bits of
+``grant_o`` from ``irq_next_i``, by up to 59.9 ps. The same paths met their
+limits by 76.3 ps on the netlist of the sources two scheduler changes before,
+whose logic on them differs by one more load on the selected thread, so the
+figure mostly follows the spread of synthesis, and the layout of ``eel_sched`` meets setup on them (Layout,
+Results). Hold fails in ``eel_ctl``, on the 32 endpoints ``irq_raw_q`` that
+``irq_i`` reaches through one or two gates, by up to 32.5 ps. The 0 ps
+minimum input delay and the 20 ps hold uncertainty fail them in the full
+core as well, and layout adds the hold buffers. It also fails in
+``eel_sched`` on five outputs, the performance outputs among them, by up to
+37.7 ps: they leave flops through one inverter (80.3 ps), against the
+minimum output delay kept from the table in which they were driven through
+logic. The layout of ``eel_sched`` repairs them.
 
 .. list-table::
    :header-rows: 1
@@ -657,18 +663,18 @@ them (Layout, Results).
      - Failing
      - Worst setup path
    * - ``eel_fetch``
-     - 43.8
+     - 18.0
      - 2.2
      - 0
      - ``hd_q`` to ``imem_req_o`` (core output)
    * - ``eel_sched``
-     - 63.7
+     - -59.9
      - -37.7
-     - 4 (hold)
+     - 3 (setup), 5 (hold)
      - ``irq_next_i`` to ``grant_o``
    * - ``eel_regfile``
-     - 214.7
-     - 19.3
+     - 226.7
+     - 15.0
      - 0
      - ``ld_w_i`` to ``opnd_o``
    * - ``eel_xu``
@@ -687,10 +693,10 @@ them (Layout, Results).
      - 0
      - ``pipe_i`` to ``redirect_pc_q``
    * - ``eel_ctl``
-     - 117.7
+     - 207.7
      - -32.5
      - 32 (hold)
-     - ``irq_raw_q`` to ``irq_next_o``
+     - ``irq_enable_q`` to ``irq_next_o``
    * - ``eel_fetch_issue``
      - 187.0
      - 14.5
