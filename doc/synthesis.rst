@@ -643,9 +643,9 @@ current sources (``syn/synth.sh build/synth --check-budgets``), and
 its allowances. Setup fails in ``eel_sched`` alone, on three bits of
 ``grant_o`` from ``irq_next_i``, by up to 59.9 ps. The same paths met their
 limits by 76.3 ps on the netlist of the sources two scheduler changes before,
-whose logic on them differs by one more load on the selected thread, so the
-figure mostly follows the spread of synthesis, and the layout of ``eel_sched`` meets setup on them (Layout,
-Results). Hold fails in ``eel_ctl``, on the 32 endpoints ``irq_raw_q`` that
+whose logic on them differs by one more load on the selected thread. The
+cause was not analysed. The layout of ``eel_sched`` is timed on these paths
+under Layout, Results. Hold fails in ``eel_ctl``, on the 32 endpoints ``irq_raw_q`` that
 ``irq_i`` reaches through one or two gates, by up to 32.5 ps. The 0 ps
 minimum input delay and the 20 ps hold uncertainty fail them in the full
 core as well, and layout adds the hold buffers. It also fails in
