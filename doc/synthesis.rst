@@ -1113,17 +1113,17 @@ corner timing agrees with the flow's final report.
      - Pass
    * - ``eel_sched``
      - WC
-     - 6163
-     - 629.2
-     - +59.4
-     - +39.1
+     - 6311
+     - 640.7
+     - +77.7
+     - +43.7
      - Pass
    * - ``eel_sched``
      - BC
-     - 6163
-     - 629.2
-     - +296.9
-     - +11.3
+     - 6311
+     - 640.7
+     - +292.1
+     - +10.7
      - Pass
 
 The worst setup path of ``eel_bypass`` is the pass-through limit from
@@ -1152,8 +1152,9 @@ from synthesis to the corner report, ``eel_fetch_issue`` 79 minutes,
 ``eel_bypass`` 38 minutes, ``eel_xu`` 2 hours 16 minutes and ``eel_ctl`` 2 hours
 9 minutes. ``eel_flow`` took about 91 minutes and ``eel_fetch`` at one thread
 about 2 hours 21 minutes. ``eel_du`` on the current sources took 22 minutes
-and ``eel_sched`` 24 minutes with three threads, each beside at most one
-other large run.
+each beside at most one other large run, and ``eel_sched`` on the current
+sources 92 minutes with three threads, beside ``make synth``, the test suite
+and simulations that kept the load of the eight-core machine at 8 to 15.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
