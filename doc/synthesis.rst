@@ -1330,9 +1330,8 @@ queue of threads waiting for a TCM bank (``doc/microarchitecture.rst``,
 Memops), synthesized from the sources before the last two changes of
 ``eel_sched``. Those end a wait when an older packet's park removes the
 packet that joined the queue, and let a waiting thread wait on every bank of
-its packet's requests. Both change only the wait state of the scheduler, and
-no gate-level run was made on the netlist of the current sources. The netlist
-was copied into the build folder of ``make gatesim`` and run with
+its packet's requests. Both change only the wait state of the scheduler. The
+netlist was copied into the build folder of ``make gatesim`` and run with
 ``dv/gate/run.py --netlist NETLIST --build build/gate --jobs 2`` and
 ``--only`` for the cases of the list, in five calls (``c_memop_shared`` with
 ``four_threads``, ``k_sad``, ``i_irq_latency``, ``a_step`` with
@@ -1474,6 +1473,16 @@ thread equalled the first of its 64 groups of stores in the ISS log by
 address and size (27 or 28 groups in mode 0, 15 to 19 in mode 1), but the
 runs have no verdict. ``c_replay_other_thread`` and ``soak_9`` were not run
 on this netlist.
+
+On the netlist of the current sources (279332 cells) six runs were made
+with ``dv/gate/run.py --only c_memop_shared --only four_threads --jobs 2``
+and, one job each, ``--case c_memop_queue_four --seed 1`` in both modes.
+``four_threads`` and ``c_memop_queue_four`` pass in both modes and
+``c_memop_shared`` in mode 0, each with the same cycle count as on the
+netlist of 280558 cells (``c_memop_queue_four`` with one wait of 1:1 seen at
+the ports), and ``c_memop_shared`` in mode 1 again ends equal to the ISS and
+fails only its event check. The other runs of the list were not made on this
+netlist.
 
 Before the queue, ``i_irq_latency`` passed in both modes with the same
 cycle counts on the netlist of 281673 cells, and ``k_sad``, ``c_memop_shared``

@@ -84,7 +84,7 @@ sources where that document gives earlier ones.
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make test` |
 | Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +13.6 ps, 0 of 24064 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load. The worst path is the fetch request address `imem_req_o` of `eel_fetch`, whose slack moves between runs (-5.2 ps in two runs on two earlier versions of the scheduler's wait queue) | `make synth` (`doc/synthesis.rst`) |
 | Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. With the port delays kept after the clock tree, eight of the nine layout units are routed with no DRC violation and meet setup and hold at both corners: `eel_du`, `eel_xu`, `eel_fetch_issue`, `eel_bypass`, `eel_ctl`, `eel_flow`, `eel_fetch` at one thread and `eel_sched` (worst setup +8.4 ps at WC in `eel_bypass`, worst hold +3.9 ps at BC in `eel_du`). `eel_regfile` at two threads and 16 registers has not finished a layout in two attempts; its best figure is +41.4 ps of setup at WC after global routing in the second, which was stopped in its first detailed-routing pass | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
-| Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | On a netlist with the queue of waiting threads (280558 cells, the sources before the last two changes of the scheduler's wait state; no run was made on the netlist of the current sources) 13 runs pass against the ISS: `four_threads`, `k_sad` (outputs equal to the NumPy model), `i_irq_latency` (18 entries replayed), `a_step`, `a_debug_regs` and `c_memop_queue_four` (with `lock_wait`) in both modes, and `c_memop_shared` in mode 0. `c_memop_shared` in mode 1 ends equal to the ISS but fails the event check of its list entry, lock retries in two threads (Known issues). `k_fir` was stopped without a verdict, and `c_replay_other_thread` and `soak_9` were not run. Every control output known after reset | `dv/gate/run.py --only` and `--case` on that netlist (`doc/synthesis.rst`, Gate-level check) |
+| Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | On the netlist of the current sources (279332 cells) five runs pass against the ISS: `four_threads` and `c_memop_queue_four` (with `lock_wait`) in both modes and `c_memop_shared` in mode 0; `c_memop_shared` in mode 1 ends equal to the ISS but fails the event check of its list entry, lock retries in two threads (Known issues). On the netlist of the sources before the last two changes of the scheduler's wait state (280558 cells) the same runs gave the same cycle counts, and `k_sad` (outputs equal to the NumPy model), `i_irq_latency` (18 entries replayed), `a_step` and `a_debug_regs` passed in both modes; `k_fir` was stopped there without a verdict, and `c_replay_other_thread` and `soak_9` were not run. Every control output known after reset | `dv/gate/run.py --only` and `--case` (`doc/synthesis.rst`, Gate-level check) |
 | Cells of `eel_fetch`: 30000 | 86013, over | `make synth` |
 | Cells of `eel_sched`: 10000 | 5175 | `make synth` |
 | Cells of `eel_regfile`: 110000 | 96304 | `make synth` |
@@ -185,10 +185,11 @@ unit, which the layout item below does not meet.
   answers ERROR by address only.
 - The `$isunknown` assertions on the ports cannot fail under Verilator, which
   simulates two states, so known control outputs are checked only by the
-  gate-level runs in Icarus (`make gatesim`). No run was made on the
-  netlist of the current sources. On the netlist of the sources before the
-  last two changes of the scheduler's wait state (280558 cells) 14 runs have
-  a verdict: the interrupts of reserved thread 0 (`i_irq_latency`), single
+  gate-level runs in Icarus (`make gatesim`). On the netlist of the current
+  sources (279332 cells) six runs have a verdict, `four_threads`,
+  `c_memop_queue_four` and `c_memop_shared` in both modes. On the netlist of
+  the sources before the last two changes of the scheduler's wait state
+  (280558 cells) 14 runs have a verdict: the interrupts of reserved thread 0 (`i_irq_latency`), single
   steps (`a_step`), a halt with window reads and writes (`a_debug_regs`),
   `k_sad`, `four_threads` and `c_memop_queue_four` in both modes and
   `c_memop_shared` in both, of which mode 1 fails only its event check.
