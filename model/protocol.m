@@ -1,32 +1,38 @@
 const
   NUM_THREADS : 2;
   ITERATIONS : 2;
-  NO_THREAD : NUM_THREADS;
 
   -- banks a memop may choose: bank 0 holds W and V, bank 1 holds U
   MEMOP_BANKS : 2;
 
-  -- reserved thread, or NO_THREAD for no reservation
-  RESERVED : NO_THREAD;
+  -- one thread reserved, the threads being otherwise alike
+  RESERVATION : false;
 
+  -- dynamic mode holds a new first pass in S while another thread is woken
   HOLD_RULE : true;
-  HOLD_SEES_EARLY_WAKE : true;
-  HOLD_WAITS_FOR_REGISTERED_PARK : false;
   HOLD_EXEMPTS_REPLAY : true;
-  UNLOCK_WAKE_PROMPT : true;
+
+  -- the unlock wake reaches the waiters in a step of its own, and the owner
+  -- issues no memop first pass before it
+  UNLOCK_WAKE_STEP : true;
+  AFTER_WRITE_PASS_HOLD : true;
+
   CONFLICT_WAKE : true;
   RANDOM_RETRY : true;
   SPURIOUS_WAKE : false;
 
   STREAK_BOUND : 1;
-
-  -- interleaved mode, in which a first pass is not held but its lock-read is
-  -- closed on the banks that woken threads met locked
   INTERLEAVED : false;
-  LOCK_MET_AT_DECISION : false;
-  BANKS_TAKEN_AT_ISSUE : true;
-  CLOSED_CLEARS_BANKS : true;
+
+  -- queue of the threads that wait for a bank, and the lock-reads it closes
+  CLOSE_RULE : true;
+  QUEUE_ORDER : true;
+  RESERVED_CLOSES : true;
+  CLOSED_JOINS : true;
   CLOSED_REPLAY_EXEMPT : false;
+  WAIT_FROM_WAKE : false;
+  WAIT_ENDS_AT_SEND : false;
+  BANKS_TAKEN_AT_ISSUE : false;
 
   -- interrupt requests of the reserved thread per run
   ENTRY_IRQS : 1;
@@ -35,8 +41,7 @@ const
   STREAK_KEPT_ON_ABANDON : false;
 
 type
-  tid_t : 0..NUM_THREADS-1;
-  owner_t : 0..NUM_THREADS;
+  tid_t : scalarset(NUM_THREADS);
   port_t : 0..1;
   bank_t : 0..1;
   row_t : 0..1;
@@ -44,9 +49,13 @@ type
   iter_t : 0..ITERATIONS;
   word_t : 0..NUM_THREADS*ITERATIONS;
   streak_t : 0..STREAK_BOUND+1;
+  holds_t : 0..NUM_THREADS;
 
   code_t : enum { RSP_OK, RSP_RETRY };
   irq_t : enum { IRQ_IDLE, IRQ_NEXT, IRQ_DUE, IRQ_SENT };
+
+  -- what happened to the last lock-read that could be closed, for the covers
+  note_t : enum { NOTE_SENT, NOTE_SENT_PAST_TAKEN, NOTE_JOINED, NOTE_KEPT };
 
   state_t : enum {
     TS_READY,
@@ -58,6 +67,8 @@ type
     TS_UNLOCK,
     TS_DONE
   };
+
+  banks_t : array [bank_t] of boolean;
 
   req_t : record
     valid : boolean;
@@ -76,15 +87,21 @@ type
   end;
 
   thread_t : record
+    reserved : boolean;
+    follows_reserved : boolean;
     st : state_t;
     pc : pc_t;
     iter : iter_t;
     replay : boolean;
+    fresh : boolean;
     woken : boolean;
     wake_rec : boolean;
-    met : array [bank_t] of boolean;
-    closed : array [bank_t] of boolean;
+    waiting : boolean;
+    heard : boolean;
+    wait_banks : banks_t;
+    closed : banks_t;
     lock_closed : boolean;
+    note : note_t;
     inject : boolean;
     sent : array [port_t] of boolean;
     row1 : row_t;
@@ -99,9 +116,15 @@ var
   rsp : array [tid_t] of array [port_t] of rsp_t;
 
   mem : array [bank_t] of array [row_t] of word_t;
-  lock_owner : array [bank_t] of owner_t;
+  locked : array [bank_t] of boolean;
+  lock_owner : array [bank_t] of tid_t;
+  stores : word_t;
   waiter : array [tid_t] of array [bank_t] of boolean;
   wake_out : array [tid_t] of boolean;
+  unlock_wake : array [tid_t] of array [tid_t] of boolean;
+
+  -- older[u][t]: u began to wait before t, kept only while both wait
+  older : array [tid_t] of array [tid_t] of boolean;
 
   -- reference values kept beside the design
   served : array [tid_t] of array [port_t] of word_t;
@@ -110,9 +133,12 @@ var
   memops : 0..NUM_THREADS*ITERATIONS;
   streak : array [tid_t] of streak_t;
   blocked_in_hold : array [tid_t] of array [bank_t] of boolean;
-  attempted : array [tid_t] of boolean;
   closed_blocked : array [tid_t] of boolean;
   lock_new : array [bank_t] of boolean;
+  blocked : array [tid_t] of boolean;
+  blocked_bank : array [tid_t] of bank_t;
+  holds : array [tid_t] of holds_t;
+  hold_counted : array [tid_t] of array [bank_t] of boolean;
 
   -- interrupt entry of the reserved thread
   irq : irq_t;
@@ -147,7 +173,7 @@ begin
       r.valid := true;
       r.row := 1;
       r.we := p = 1;
-      r.wdata := t + 1;
+      r.wdata := stores + 1;
     end;
 
     if c.done[p] then
@@ -162,6 +188,84 @@ begin
   return r;
 end;
 
+-- queue of waiting threads
+
+procedure join_queue(t : tid_t; banks : banks_t);
+begin
+  core[t].waiting := true;
+  core[t].wait_banks := banks;
+  for u : tid_t do
+    if u != t then
+      older[u][t] := core[u].waiting;
+      older[t][u] := false;
+    end;
+  end;
+end;
+
+procedure leave_queue(t : tid_t);
+begin
+  core[t].waiting := false;
+  core[t].heard := false;
+  for b : bank_t do
+    core[t].wait_banks[b] := false;
+  end;
+  for u : tid_t do
+    older[u][t] := false;
+    older[t][u] := false;
+  end;
+end;
+
+function locked_by_other(b : bank_t; t : tid_t) : boolean;
+begin
+  return locked[b] & lock_owner[b] != t;
+end;
+
+-- a waiting thread that the closing sees
+function queued(u : tid_t) : boolean;
+begin
+  return core[u].waiting & (!WAIT_FROM_WAKE | core[u].heard);
+end;
+
+-- the threads whose banks are closed to a first pass of t
+function ahead(u : tid_t; t : tid_t) : boolean;
+begin
+  return u != t & queued(u)
+         & (RESERVED_CLOSES | !core[u].reserved)
+         & (!QUEUE_ORDER | !queued(t) | older[u][t]);
+end;
+
+-- count of holds during which a thread is blocked, every non-reserved owner
+procedure count_hold(t : tid_t; b : bank_t);
+begin
+  if !hold_counted[t][b] then
+    hold_counted[t][b] := true;
+    if holds[t] < NUM_THREADS then
+      holds[t] := holds[t] + 1;
+    end;
+  end;
+end;
+
+procedure block(t : tid_t; b : bank_t);
+begin
+  if !blocked[t] then
+    blocked[t] := true;
+    blocked_bank[t] := b;
+  end;
+  if locked_by_other(b, t) & !core[lock_owner[b]].reserved then
+    count_hold(t, b);
+  end;
+end;
+
+procedure unblock(t : tid_t);
+begin
+  blocked[t] := false;
+  undefine blocked_bank[t];
+  holds[t] := 0;
+  for b : bank_t do
+    hold_counted[t][b] := false;
+  end;
+end;
+
 -- wakes
 
 procedure deliver_wake(t : tid_t);
@@ -173,15 +277,9 @@ begin
       c.st := TS_READY;
       c.woken := true;
     end;
-  end;
-end;
-
-procedure send_wake(t : tid_t);
-begin
-  if UNLOCK_WAKE_PROMPT then
-    deliver_wake(t);
-  else
-    wake_out[t] := true;
+    if WAIT_FROM_WAKE & c.waiting then
+      c.heard := true;
+    end;
   end;
 end;
 
@@ -190,36 +288,37 @@ end;
 procedure memory_cycle(t : tid_t; req : array [port_t] of req_t; random : array [port_t] of boolean);
 var
   retry : array [port_t] of boolean;
-  met : array [bank_t] of boolean;
+  met : banks_t;
+  sent_banks : banks_t;
   any_retry : boolean;
   lock_retry : boolean;
   counted : boolean;
-  first_attempt : boolean;
 begin
   for p : port_t do
     retry[p] := false;
   end;
   for b : bank_t do
     met[b] := false;
+    sent_banks[b] := false;
   end;
   lock_retry := false;
   counted := false;
-  first_attempt := !attempted[t];
-  attempted[t] := true;
 
   -- locked bank
   for p : port_t do
     if req[p].valid then
       alias b : req[p].bank do
-        if lock_owner[b] != NO_THREAD & lock_owner[b] != t then
+        sent_banks[b] := true;
+        if locked_by_other(b, t) then
           retry[p] := true;
           lock_retry := true;
           met[b] := true;
-          if lock_owner[b] != RESERVED & lock_new[b] & !blocked_in_hold[t][b] then
+          if !core[lock_owner[b]].reserved & lock_new[b] & !blocked_in_hold[t][b] then
             counted := true;
             blocked_in_hold[t][b] := true;
           end;
           waiter[t][b] := true;
+          block(t, b);
         end;
       end;
     end;
@@ -252,7 +351,7 @@ begin
     end;
   end;
 
-  -- starvation count, one step per lock hold
+  -- starvation counts, one step per lock hold
   if lock_retry then
     assert !(counted & closed_blocked[t]) "closed thread blocked again";
     if counted & streak[t] <= STREAK_BOUND then
@@ -262,8 +361,25 @@ begin
     streak[t] := 0;
     closed_blocked[t] := false;
   end;
-  if INTERLEAVED then
-    core[t].met := met;
+
+  -- the queue bound is kept through a RETRY of another cause, which keeps the place
+  if !any_retry then
+    unblock(t);
+  end;
+
+  -- queue
+  if lock_retry then
+    if core[t].waiting then
+      core[t].wait_banks := met;
+    else
+      join_queue(t, met);
+    end;
+  elsif core[t].waiting then
+    if WAIT_ENDS_AT_SEND & req[0].valid & req[0].lock then
+      leave_queue(t);
+    else
+      core[t].wait_banks := sent_banks;
+    end;
   end;
 
   if any_retry & !lock_retry & (CONFLICT_WAKE | exists p : port_t do random[p] & req[p].valid end) then
@@ -297,31 +413,48 @@ begin
     if req[p].valid & req[p].we & !any_retry then
       alias b : req[p].bank do
         if req[p].unlock then
-          assert lock_owner[b] = t "write-unlock from a thread that holds no lock";
+          assert locked[b] & lock_owner[b] = t "write-unlock from a thread that holds no lock";
           mem[b][req[p].row] := req[p].wdata;
-          lock_owner[b] := NO_THREAD;
+          locked[b] := false;
+          undefine lock_owner[b];
           undefine lock_new[b];
           for u : tid_t do
             blocked_in_hold[u][b] := false;
+            hold_counted[u][b] := false;
             if waiter[u][b] then
               waiter[u][b] := false;
-              send_wake(u);
+              if UNLOCK_WAKE_STEP then
+                unlock_wake[u][t] := true;
+              else
+                deliver_wake(u);
+              end;
             end;
           end;
         else
           assert store_count[t] = 0 "store performed twice";
           store_count[t] := store_count[t] + 1;
+          stores := stores + 1;
           mem[b][req[p].row] := req[p].wdata;
         end;
       end;
     end;
   end;
 
-  -- only the lock of a new first pass counts, which a closed attempt leaves new
+  -- only the lock of a packet's first issue counts for the streak
   if req[0].valid & req[0].lock & rsp[t][0].code = RSP_OK then
-    assert lock_owner[req[0].bank] = NO_THREAD "second lock owner";
-    lock_owner[req[0].bank] := t;
-    lock_new[req[0].bank] := first_attempt;
+    alias b : req[0].bank do
+      assert !locked[b] "second lock owner";
+      locked[b] := true;
+      lock_owner[b] := t;
+      lock_new[b] := core[t].fresh;
+      if !core[t].reserved then
+        for u : tid_t do
+          if u != t & blocked[u] & blocked_bank[u] = b then
+            count_hold(u, b);
+          end;
+        end;
+      end;
+    end;
   end;
 end;
 
@@ -330,14 +463,13 @@ end;
 function woken_for_hold(u : tid_t) : boolean;
 begin
   return core[u].woken
-         | (!HOLD_WAITS_FOR_REGISTERED_PARK & core[u].wake_rec
-            & (core[u].st = TS_PARKING | (HOLD_SEES_EARLY_WAKE & core[u].st = TS_WAIT)));
+         | (core[u].wake_rec & (core[u].st = TS_PARKING | core[u].st = TS_WAIT));
 end;
 
 -- dynamic mode holds a new first pass in S while any other thread is woken
 function held(t : tid_t) : boolean;
 begin
-  if !HOLD_RULE | t = RESERVED | INTERLEAVED then
+  if !HOLD_RULE | core[t].reserved | INTERLEAVED then
     return false;
   end;
   if HOLD_EXEMPTS_REPLAY & core[t].woken then
@@ -346,17 +478,16 @@ begin
   return exists u : tid_t do u != t & woken_for_hold(u) end;
 end;
 
--- interleaved mode closes the lock-read instead
-function closes(t : tid_t) : boolean;
+-- no memop first pass in the owner's first own turn after its write pass, so
+-- its unlock wakes are recorded first
+function unlock_held(t : tid_t) : boolean;
 begin
-  return INTERLEAVED & HOLD_RULE & t != RESERVED;
+  return AFTER_WRITE_PASS_HOLD & exists u : tid_t do unlock_wake[u][t] end;
 end;
 
--- the lock met in E2 is known from E3, before the answer
-function bank_taken(u : tid_t; b : bank_t) : boolean;
+function closes(t : tid_t) : boolean;
 begin
-  return woken_for_hold(u) & core[u].met[b]
-         & (!LOCK_MET_AT_DECISION | core[u].st != TS_WAIT);
+  return CLOSE_RULE & !core[t].reserved;
 end;
 
 procedure take_banks(t : tid_t);
@@ -364,7 +495,7 @@ begin
   alias c : core[t] do
     for b : bank_t do
       c.closed[b] := !(CLOSED_REPLAY_EXEMPT & c.lock_closed)
-                     & exists u : tid_t do u != t & bank_taken(u, b) end;
+                     & exists u : tid_t do ahead(u, t) & core[u].wait_banks[b] end;
     end;
   end;
 end;
@@ -374,11 +505,13 @@ procedure send_lock_read(t : tid_t);
 var
   req : array [port_t] of req_t;
   random : array [port_t] of boolean;
+  was_waiting : boolean;
 begin
   alias c : core[t] do
     if !BANKS_TAKEN_AT_ISSUE then
       take_banks(t);
     end;
+    was_waiting := c.waiting;
     c.st := TS_WAIT;
     if c.closed[c.mbank] then
       -- not sent, answered RETRY by the core with the wake recorded in E2
@@ -392,10 +525,21 @@ begin
       if streak[t] > 0 then
         closed_blocked[t] := true;
       end;
-      if CLOSED_CLEARS_BANKS then
-        for b : bank_t do
-          c.met[b] := false;
-        end;
+      block(t, c.mbank);
+      if !CLOSED_JOINS then
+        leave_queue(t);
+      elsif !c.waiting then
+        join_queue(t, c.closed);
+      end;
+      if WAIT_FROM_WAKE & c.waiting then
+        c.heard := true;
+      end;
+      if was_waiting & c.waiting then
+        c.note := NOTE_KEPT;
+      elsif c.waiting then
+        c.note := NOTE_JOINED;
+      else
+        c.note := NOTE_SENT;
       end;
     else
       for p : port_t do
@@ -405,10 +549,16 @@ begin
       random[0] := c.inject;
       random[1] := false;
       c.lock_closed := false;
+      if exists b : bank_t do c.closed[b] end then
+        c.note := NOTE_SENT_PAST_TAKEN;
+      else
+        c.note := NOTE_SENT;
+      end;
       memory_cycle(t, req, random);
     end;
     undefine c.closed;
     undefine c.inject;
+    undefine c.fresh;
   end;
 end;
 
@@ -426,13 +576,10 @@ end;
 -- hold of the thread whose turn follows it
 function entry_held(t : tid_t) : boolean;
 begin
-  if RESERVED = NO_THREAD then
-    return false;
-  end;
-  if t = RESERVED then
+  if core[t].reserved then
     return REQUEST_HOLD & irq = IRQ_NEXT;
   end;
-  return ENTRY_HOLD & !INTERLEAVED & irq = IRQ_DUE & t = (RESERVED + 1) % NUM_THREADS;
+  return ENTRY_HOLD & !INTERLEAVED & irq = IRQ_DUE & core[t].follows_reserved;
 end;
 
 function request_pending() : boolean;
@@ -442,7 +589,7 @@ end;
 
 function issue_stopped(t : tid_t) : boolean;
 begin
-  return t = RESERVED & request_pending();
+  return core[t].reserved & request_pending();
 end;
 
 procedure clear_entry(t : tid_t);
@@ -454,17 +601,14 @@ begin
     serve_count[t][p] := 0;
   end;
   store_count[t] := 0;
-  attempted[t] := false;
 end;
 
 procedure next_packet(t : tid_t);
 begin
   alias c : core[t] do
     clear_entry(t);
+    leave_queue(t);
     c.replay := false;
-    for b : bank_t do
-      c.met[b] := false;
-    end;
     c.lock_closed := false;
     undefine c.row1;
     undefine c.mbank;
@@ -488,14 +632,12 @@ procedure abandon(t : tid_t);
 begin
   alias c : core[t] do
     clear_entry(t);
+    leave_queue(t);
     c.replay := false;
     undefine c.row1;
     undefine c.mbank;
     c.woken := false;
     c.wake_rec := false;
-    for b : bank_t do
-      c.met[b] := false;
-    end;
     c.lock_closed := false;
     c.st := TS_READY;
   end;
@@ -507,6 +649,7 @@ begin
     for b : bank_t do
       blocked_in_hold[t][b] := false;
     end;
+    unblock(t);
   end;
 end;
 
@@ -515,7 +658,7 @@ ruleset t : tid_t; choice : 0..1; random0 : boolean; random1 : boolean do
   rule "issue packet"
     core[t].st = TS_READY
     & !issue_stopped(t)
-    & (core[t].pc != 0 | (!held(t) & !entry_held(t)))
+    & (core[t].pc != 0 | (!held(t) & !entry_held(t) & !unlock_held(t)))
     & (RANDOM_RETRY | (!random0 & !random1))
     & (choice = 0
        | (!core[t].replay & (core[t].pc = 1 | (core[t].pc = 0 & MEMOP_BANKS = 2))))
@@ -532,6 +675,9 @@ ruleset t : tid_t; choice : 0..1; random0 : boolean; random1 : boolean do
         elsif c.pc = 1 then
           c.row1 := choice;
         end;
+      end;
+      if c.pc = 0 then
+        c.fresh := !c.replay;
       end;
       closing := c.pc = 0 & closes(t);
       if closing & BANKS_TAKEN_AT_ISSUE then
@@ -556,6 +702,7 @@ ruleset t : tid_t; choice : 0..1; random0 : boolean; random1 : boolean do
         random[1] := random1;
         c.st := TS_WAIT;
         memory_cycle(t, req, random);
+        undefine c.fresh;
       end;
     end;
   end;
@@ -579,7 +726,8 @@ ruleset t : tid_t do
     random : array [port_t] of boolean;
   begin
     alias c : core[t] do
-      assert lock_owner[c.mbank] = t "write pass without the lock";
+      assert locked[c.mbank] & lock_owner[c.mbank] = t "write pass without the lock";
+      leave_queue(t);
       req[0].valid := true;
       req[0].we := true;
       req[0].lock := false;
@@ -623,8 +771,9 @@ ruleset t : tid_t do
           retried := true;
         end;
       end;
+      undefine c.note;
 
-      if retried & t = RESERVED & request_pending() then
+      if retried & c.reserved & request_pending() then
         -- the packet takes the entry in its own W instead of parking
         assert store_count[t] = 0 "store performed by a parking packet";
         abandon(t);
@@ -703,12 +852,22 @@ ruleset t : tid_t do
   end;
 end;
 
+ruleset t : tid_t; owner : tid_t do
+  rule "unlock wake"
+    unlock_wake[t][owner]
+  ==>
+  begin
+    unlock_wake[t][owner] := false;
+    deliver_wake(t);
+  end;
+end;
+
 -- interrupt entry of the reserved thread
 
 -- the request of the next cycle, as irq_next_o shows it
 rule "interrupt line"
-  RESERVED != NO_THREAD & irq = IRQ_IDLE & irqs_left > 0
-  & exists t : tid_t do t = RESERVED & core[t].st != TS_DONE end
+  RESERVATION & irq = IRQ_IDLE & irqs_left > 0
+  & exists t : tid_t do core[t].reserved & core[t].st != TS_DONE end
 ==>
 begin
   irq := IRQ_NEXT;
@@ -724,7 +883,7 @@ end;
 
 ruleset t : tid_t do
   rule "entry micro-op"
-    t = RESERVED & irq = IRQ_DUE
+    core[t].reserved & irq = IRQ_DUE
     & (core[t].st = TS_READY | core[t].st = TS_PARKED | core[t].st = TS_UNLOCK
        | core[t].st = TS_DONE | (core[t].st = TS_WAIT & core[t].pc != 0))
   ==>
@@ -736,7 +895,7 @@ ruleset t : tid_t do
   end;
 
   rule "entry taken"
-    t = RESERVED & irq = IRQ_SENT & (core[t].st = TS_READY | core[t].st = TS_DONE)
+    core[t].reserved & irq = IRQ_SENT & (core[t].st = TS_READY | core[t].st = TS_DONE)
   ==>
   begin
     irq := IRQ_IDLE;
@@ -750,20 +909,31 @@ begin
 end;
 
 startstate "reset"
+var
+  placed : 0..2;
 begin
+  placed := 0;
   for t : tid_t do
     undefine core[t];
+    core[t].reserved := RESERVATION & placed = 0;
+    core[t].follows_reserved := RESERVATION & placed = 1;
+    if placed < 2 then
+      placed := placed + 1;
+    end;
     core[t].st := TS_READY;
     core[t].pc := 0;
     core[t].iter := 0;
     core[t].replay := false;
     core[t].woken := false;
     core[t].wake_rec := false;
+    core[t].waiting := false;
+    core[t].heard := false;
     core[t].lock_closed := false;
     for b : bank_t do
-      core[t].met[b] := false;
+      core[t].wait_banks[b] := false;
       waiter[t][b] := false;
       blocked_in_hold[t][b] := false;
+      hold_counted[t][b] := false;
     end;
     for p : port_t do
       core[t].done[p] := false;
@@ -772,19 +942,27 @@ begin
       served[t][p] := 0;
       serve_count[t][p] := 0;
     end;
+    for u : tid_t do
+      unlock_wake[t][u] := false;
+      older[t][u] := false;
+    end;
     wake_out[t] := false;
     store_count[t] := 0;
     streak[t] := 0;
-    attempted[t] := false;
     closed_blocked[t] := false;
+    blocked[t] := false;
+    undefine blocked_bank[t];
+    holds[t] := 0;
   end;
   for b : bank_t do
     mem[b][0] := 0;
     mem[b][1] := 0;
-    lock_owner[b] := NO_THREAD;
+    locked[b] := false;
+    undefine lock_owner[b];
     undefine lock_new[b];
   end;
   memops := 0;
+  stores := 0;
   irq := IRQ_IDLE;
   irqs_left := ENTRY_IRQS;
 end;
@@ -806,14 +984,16 @@ end;
 
 invariant "lock owner is between its passes"
   forall b : bank_t do
-    lock_owner[b] != NO_THREAD ->
+    locked[b] ->
       (core[lock_owner[b]].mbank = b
        & (core[lock_owner[b]].st = TS_MID
           | (core[lock_owner[b]].st = TS_WAIT & core[lock_owner[b]].pc = 0)))
   end;
 
 invariant "memop pass holds the lock"
-  forall t : tid_t do core[t].st = TS_MID -> lock_owner[core[t].mbank] = t end;
+  forall t : tid_t do
+    core[t].st = TS_MID -> (locked[core[t].mbank] & lock_owner[core[t].mbank] = t)
+  end;
 
 invariant "memop count"
   mem[0][0] + mem[1][0] = memops + unlocks_in_flight();
@@ -830,13 +1010,17 @@ invariant "no lost wake"
   | forall t : tid_t do
       core[t].st = TS_PARKED ->
         (wake_out[t]
+         | (exists u : tid_t do unlock_wake[t][u] end)
          | exists b : bank_t do
-             waiter[t][b] & lock_owner[b] != NO_THREAD & lock_owner[b] != t
+             waiter[t][b] & locked_by_other(b, t)
            end)
     end;
 
 invariant "lock starvation bound"
   forall t : tid_t do streak[t] <= STREAK_BOUND end;
+
+invariant "queue bound"
+  forall t : tid_t do holds[t] <= NUM_THREADS - 1 end;
 
 liveness "every thread can finish"
   forall t : tid_t do core[t].st = TS_DONE end;
@@ -846,39 +1030,40 @@ liveness "interrupt entry is taken"
 
 -- the covers are met trivially in runs that cannot reach them
 cover "entry hold stops a memop first pass"
-  RESERVED = NO_THREAD | ENTRY_IRQS = 0 | !ENTRY_HOLD | INTERLEAVED
+  !RESERVATION | ENTRY_IRQS = 0 | !ENTRY_HOLD | INTERLEAVED
   | exists t : tid_t do
-      t != RESERVED & entry_held(t) & core[t].st = TS_READY & core[t].pc = 0 & !held(t)
+      !core[t].reserved & entry_held(t) & core[t].st = TS_READY & core[t].pc = 0 & !held(t)
     end;
 
 cover "reserved thread holds its memop first pass before its request"
-  RESERVED = NO_THREAD | ENTRY_IRQS = 0 | !REQUEST_HOLD
+  !RESERVATION | ENTRY_IRQS = 0 | !REQUEST_HOLD
   | exists t : tid_t do
-      t = RESERVED & entry_held(t) & core[t].st = TS_READY & core[t].pc = 0
+      core[t].reserved & entry_held(t) & core[t].st = TS_READY & core[t].pc = 0
     end;
 
-cover "lock-read closed for a woken thread"
-  !INTERLEAVED | !HOLD_RULE
-  | exists t : tid_t do core[t].st = TS_WAIT & core[t].lock_closed end;
+cover "closed lock-read joins the queue"
+  !CLOSE_RULE | !CLOSED_JOINS
+  | exists t : tid_t do core[t].st = TS_WAIT & !isundefined(core[t].note) & core[t].note = NOTE_JOINED end;
 
-cover "first pass to another bank sent while a woken thread has a bank taken"
-  !INTERLEAVED | !HOLD_RULE | MEMOP_BANKS = 1 | !BANKS_TAKEN_AT_ISSUE
-  | exists t : tid_t do
-      core[t].st = TS_ISSUED & !core[t].closed[core[t].mbank]
-      & exists b : bank_t do core[t].closed[b] end
-    end;
+cover "replay of a waiting thread closed by an older waiting thread"
+  !CLOSE_RULE | !CLOSED_JOINS | CLOSED_REPLAY_EXEMPT
+  | exists t : tid_t do core[t].st = TS_WAIT & !isundefined(core[t].note) & core[t].note = NOTE_KEPT end;
+
+cover "first pass to another bank sent while a bank of a waiting thread is closed to it"
+  !CLOSE_RULE | MEMOP_BANKS = 1
+  | exists t : tid_t do core[t].st = TS_WAIT & !isundefined(core[t].note) & core[t].note = NOTE_SENT_PAST_TAKEN end;
 
 cover "entry abandons a parked or woken packet"
-  RESERVED = NO_THREAD | ENTRY_IRQS = 0
+  !RESERVATION | ENTRY_IRQS = 0
   | (irq = IRQ_DUE
      & exists t : tid_t do
-         t = RESERVED & (core[t].st = TS_PARKED | (core[t].st = TS_READY & core[t].woken))
+         core[t].reserved & (core[t].st = TS_PARKED | (core[t].st = TS_READY & core[t].woken))
        end);
 
 cover "packet takes the entry in its own W"
-  RESERVED = NO_THREAD | ENTRY_IRQS = 0
+  !RESERVATION | ENTRY_IRQS = 0
   | (request_pending()
      & exists t : tid_t do
-         t = RESERVED & core[t].st = TS_WAIT
+         core[t].reserved & core[t].st = TS_WAIT
          & exists p : port_t do rsp[t][p].valid & rsp[t][p].code = RSP_RETRY end
        end);

@@ -15,32 +15,33 @@ done
 # name, model, expected result ("pass" or the text of the expected failure), constants
 runs=(
   "protocol|protocol|pass|"
-  "protocol_reserved|protocol|pass|RESERVED : 1;"
-  "protocol_reserved_spurious|protocol|pass|RESERVED : 1;SPURIOUS_WAKE : true;"
+  "protocol_reserved|protocol|pass|RESERVATION : true;"
+  "protocol_reserved_spurious|protocol|pass|RESERVATION : true;SPURIOUS_WAKE : true;"
   "protocol_spurious|protocol|pass|SPURIOUS_WAKE : true;"
-  "protocol_no_hold|protocol|lock starvation bound|HOLD_RULE : false;"
+  "protocol_no_hold|protocol|pass|HOLD_RULE : false;"
+  "protocol_no_after_write_hold|protocol|pass|AFTER_WRITE_PASS_HOLD : false;"
+  "protocol_no_request_hold|protocol|pass|RESERVATION : true;REQUEST_HOLD : false;"
+  "protocol_no_entry_hold|protocol|pass|RESERVATION : true;ENTRY_HOLD : false;"
   "protocol_bound_0|protocol|lock starvation bound|STREAK_BOUND : 0;"
-  "protocol_hold_late|protocol|lock starvation bound|HOLD_SEES_EARLY_WAKE : false;"
-  "protocol_hold_registered|protocol|lock starvation bound|HOLD_WAITS_FOR_REGISTERED_PARK : true;"
-  "protocol_unlock_wake_late|protocol|lock starvation bound|UNLOCK_WAKE_PROMPT : false;"
   "protocol_hold_on_replay|protocol|deadlock|HOLD_EXEMPTS_REPLAY : false;"
   "protocol_no_conflict_wake|protocol|no lost wake|CONFLICT_WAKE : false;"
-  "protocol_no_request_hold|protocol|pass|RESERVED : 1;REQUEST_HOLD : false;"
-  "protocol_no_entry_hold|protocol|pass|RESERVED : 1;ENTRY_HOLD : false;"
-  "protocol_streak_kept_on_abandon|protocol|lock starvation bound|RESERVED : 1;STREAK_KEPT_ON_ABANDON : true;"
+  "protocol_streak_kept_on_abandon|protocol|lock starvation bound|RESERVATION : true;STREAK_KEPT_ON_ABANDON : true;"
   "protocol_interleaved|protocol|pass|INTERLEAVED : true;"
-  "protocol_interleaved_reserved|protocol|pass|RESERVED : 1;INTERLEAVED : true;"
-  "protocol_interleaved_reserved_spurious|protocol|pass|RESERVED : 1;INTERLEAVED : true;SPURIOUS_WAKE : true;"
+  "protocol_interleaved_reserved|protocol|pass|RESERVATION : true;INTERLEAVED : true;"
+  "protocol_interleaved_reserved_spurious|protocol|pass|RESERVATION : true;INTERLEAVED : true;SPURIOUS_WAKE : true;"
   "protocol_interleaved_spurious|protocol|pass|INTERLEAVED : true;SPURIOUS_WAKE : true;"
-  "protocol_interleaved_lock_late|protocol|lock starvation bound|INTERLEAVED : true;LOCK_MET_AT_DECISION : true;"
-  "protocol_interleaved_no_close|protocol|lock starvation bound|INTERLEAVED : true;HOLD_RULE : false;"
-  "protocol_interleaved_banks_at_e1|protocol|lock starvation bound|INTERLEAVED : true;BANKS_TAKEN_AT_ISSUE : false;"
-  "protocol_interleaved_closed_replay_exempt|protocol|lock starvation bound|INTERLEAVED : true;CLOSED_REPLAY_EXEMPT : true;"
-  "protocol_interleaved_unlock_wake_late|protocol|lock starvation bound|INTERLEAVED : true;UNLOCK_WAKE_PROMPT : false;"
-  "protocol_interleaved_closed_keeps_banks|protocol|pass|INTERLEAVED : true;CLOSED_CLEARS_BANKS : false;"
-  "protocol_three_interleaved|protocol|lock starvation bound|NUM_THREADS : 3;ITERATIONS : 1;MEMOP_BANKS : 1;INTERLEAVED : true;"
-  "protocol_three_interleaved_closed|protocol|closed thread blocked again|NUM_THREADS : 3;MEMOP_BANKS : 1;STREAK_BOUND : 4;INTERLEAVED : true;"
-  "protocol_three_interleaved_live|protocol|pass|NUM_THREADS : 3;ITERATIONS : 1;MEMOP_BANKS : 1;STREAK_BOUND : 2;INTERLEAVED : true;"
+  "protocol_interleaved_no_close|protocol|queue bound|INTERLEAVED : true;CLOSE_RULE : false;"
+  "protocol_interleaved_no_order|protocol|every thread can finish|INTERLEAVED : true;QUEUE_ORDER : false;"
+  "protocol_interleaved_closed_replay_exempt|protocol|queue bound|INTERLEAVED : true;CLOSED_REPLAY_EXEMPT : true;"
+  "protocol_interleaved_wait_ends_at_send|protocol|queue bound|INTERLEAVED : true;WAIT_ENDS_AT_SEND : true;"
+  "protocol_interleaved_reserved_no_close|protocol|queue bound|RESERVATION : true;INTERLEAVED : true;RESERVED_CLOSES : false;"
+  "protocol_three|protocol|pass|NUM_THREADS : 3;ITERATIONS : 1;MEMOP_BANKS : 1;"
+  "protocol_three_no_close|protocol|lock starvation bound|NUM_THREADS : 3;ITERATIONS : 1;MEMOP_BANKS : 1;CLOSE_RULE : false;"
+  "protocol_three_interleaved|protocol|pass|NUM_THREADS : 3;ITERATIONS : 1;MEMOP_BANKS : 1;INTERLEAVED : true;"
+  "protocol_three_interleaved_closed|protocol|pass|NUM_THREADS : 3;MEMOP_BANKS : 1;INTERLEAVED : true;RANDOM_RETRY : false;"
+  "protocol_three_interleaved_wait_from_wake|protocol|lock starvation bound|NUM_THREADS : 3;ITERATIONS : 1;MEMOP_BANKS : 1;INTERLEAVED : true;WAIT_FROM_WAKE : true;"
+  "protocol_three_interleaved_banks_at_issue|protocol|lock starvation bound|NUM_THREADS : 3;ITERATIONS : 1;MEMOP_BANKS : 1;INTERLEAVED : true;BANKS_TAKEN_AT_ISSUE : true;"
+  "protocol_interleaved_closed_no_mark|protocol|queue bound|INTERLEAVED : true;CLOSED_JOINS : false;"
   "replay|replay|pass|"
   "replay_no_lock|replay|pass|LOCK_THREAD : false;"
   "replay_spurious|replay|pass|SPURIOUS_WAKE : true;"
@@ -87,11 +88,23 @@ check() {
   echo "$((SECONDS - start))" >"$build/$name.time"
 }
 
+# arguments name the runs to make, all of them by default
+selected() {
+  (($# == 1)) && return 0
+  local name=$1 wanted
+  shift
+  for wanted; do
+    [[ $name == "$wanted" ]] && return 0
+  done
+  return 1
+}
+
 # one search thread per run keeps the state counts of failing runs repeatable
 threads=${MODEL_THREADS:-1}
 jobs_max=${MODEL_JOBS:-2}
 for entry in "${runs[@]}"; do
   IFS='|' read -r name model expect constants <<<"$entry"
+  selected "$name" "$@" || continue
   rm -f "$build/$name.log" "$build/$name.time"
   check "$name" "$model" "$constants" &
   while (($(jobs -rp | wc -l) >= jobs_max)); do
@@ -101,13 +114,19 @@ done
 wait
 
 failures=0
+count=0
 printf '%-40s %-10s %8s %6s  %s\n' run result states time detail
 for entry in "${runs[@]}"; do
   IFS='|' read -r name model expect constants <<<"$entry"
+  selected "$name" "$@" || continue
+  count=$((count + 1))
   log="$build/$name.log"
   states=$(sed -n 's/^[[:space:]]*\([0-9]*\) states,.*/\1/p' "$log" | tail -1)
   time=$(cat "$build/$name.time" 2>/dev/null || echo "?")
   found=$(grep -m1 -A2 'error trace for the error' "$log" | tail -1 | sed 's/^[[:space:]]*//')
+  if [[ -z $found ]]; then
+    found=$(grep -m1 'liveness property .* violated' "$log" | sed 's/^[[:space:]]*//')
+  fi
 
   if [[ $expect == pass ]]; then
     if grep -q 'No error found' "$log"; then
@@ -132,7 +151,7 @@ for entry in "${runs[@]}"; do
 done
 
 if ((failures)); then
-  echo "model: $failures of ${#runs[@]} runs failed, logs in $build"
+  echo "model: $failures of $count runs failed, logs in $build"
   exit 1
 fi
-echo "model: all ${#runs[@]} runs passed"
+echo "model: all $count runs passed"
