@@ -9,21 +9,20 @@ microarchitecture documents before the memop and replay logic of the RTL.
 ``cc -O2 -mcx16 ... -lpthread``), prints one line per run and exits non-zero
 when any run does not give its expected result or when rumur is missing. Two
 runs are built and searched at a time (``MODEL_JOBS``), each with one search
-thread (``MODEL_THREADS``), so the state counts below are repeatable. The
-models are not part of CI.
+thread (``MODEL_THREADS``), so the state counts below are repeatable. Run
+names given to ``model/run.sh`` make only those runs. The models are not part
+of CI.
 
 Each run sets model constants by replacing their lines in a copy of the model.
 The design runs must find no error. The other runs switch one rule off or
 break it on purpose, and must fail with the named property. The exceptions
-are ``protocol_no_request_hold`` and ``protocol_no_entry_hold``, which must
-find no error for the reason given under Interrupt entry,
-``protocol_interleaved_closed_keeps_banks``, which must find no error for the
-reason given under Interleaved mode, and ``protocol_three_interleaved`` and
-``protocol_three_interleaved_closed``, which run the design at three threads
-and must fail with the named property, because the starvation bound does not
-hold there (Three threads). A cover that is never met counts as an error in
-rumur, so a run that must find no error also fails when a cover is missed.
-Logs with the full counterexample traces are left in
+are ``protocol_no_hold`` and ``protocol_no_after_write_hold``, which must find
+no error for the reason given under Queue of waiting threads, and
+``protocol_no_request_hold`` and ``protocol_no_entry_hold``, which must find
+no error for the reason given under Interrupt entry. A cover that is never met
+counts as an error in rumur, so a run that must find no error also fails when
+a cover is missed. Liveness is checked after the search, from every state
+reached. Logs with the full counterexample traces are left in
 ``build/model/<run>.log``, and ``model/cycles.py <log>`` prints a replay-model
 trace as one line per cycle (thread state, the packet in each stage with its
 port answers, the bank lock and the registered decision).
@@ -53,7 +52,14 @@ program twice (``ITERATIONS``):
      - load V
      - store V
 
-With ``MEMOP_BANKS`` set to 1 every memop goes to W.
+With ``MEMOP_BANKS`` set to 1 every memop goes to W. A store writes the number
+of stores performed before it plus one, so no two stores write the same value.
+
+The threads are a scalarset, and rumur keeps one state of every group of
+states that differ only in the numbering of the threads (heuristic symmetry
+reduction). In runs with a reserved thread (``RESERVATION``) that thread and
+the thread after it in turn order are marked at reset. Traces name the threads
+``tid_t_0`` to ``tid_t_3``, which are threads 0 to 3 below.
 
 The memory decides the requests of one cycle together, in the order of the
 interface: locked bank, read/write conflict and same-row merge, injected
@@ -61,55 +67,79 @@ RETRY, and the write held back when the other request is not OK. Each bank
 has its own lock, and requests to different banks never conflict. A memop is
 a lock-read followed by a write-unlock from the same thread, which is never
 retried. A thread retried on a locked bank is woken at the unlock of that
-bank, and every other retry is woken at some later step. Wakes can arrive
-before the thread has seen its RETRY response, and spurious wakes can be
-switched on.
+bank, and the wake reaches it in a step of its own after the unlock
+(``UNLOCK_WAKE_STEP``). Every other retry is woken at some later step. Wakes
+can arrive before the thread has seen its RETRY response, and spurious wakes
+can be switched on.
 
 The core side keeps the replay entry (done bit and data per port), the
-per-packet wake record from the step the requests leave, and the rules on
-new memop first passes of the two modes. A retried packet passes through two
-steps, the W decision and the registered park of the next cycle, and the
-other thread can act between them. A wake that arrives between the requests
-and the registered park is recorded for the packet. A thread counts as woken
-from the step its wake is recorded, whether the packet is still waiting for
-its answers, has been decided in W or is parked, until it re-issues the
-packet or the packet commits.
+per-packet wake record from the step the requests leave, the queue of waiting
+threads and the holds on new memop first passes. A retried packet passes
+through two steps, the W decision and the registered park of the next cycle,
+and the other threads can act between them. A wake that arrives between the
+requests and the registered park is recorded for the packet. A thread counts
+as woken from the step its wake is recorded, whether the packet is still
+waiting for its answers, has been decided in W or is parked, until it
+re-issues the packet or the packet commits.
 
-In dynamic mode a new memop first pass is held while another thread counts
-as woken, and a woken thread may always re-issue its own parked first pass.
-Every packet sends its requests in the step in which it issues.
+A memop first pass of a thread other than the reserved one issues in a step of
+its own and sends its lock-read in a later step, which stands for R, E1 and
+E2. A packet of another thread that issues in between first lets the
+lock-read go, because a packet issued later reaches E2 later. A write pass is
+not ordered in this way, because a write micro-op that issues up to two
+cycles before the first pass sends its write-unlock before the lock-read.
+Every other packet sends its requests in the step in which it issues.
 
-Interleaved mode
-~~~~~~~~~~~~~~~~
+The owner of a lock issues no memop first pass while one of its unlock wakes
+is on its way (``AFTER_WRITE_PASS_HOLD``), which stands for the own turn that
+a thread skips after its write pass. In dynamic mode a new memop first pass is
+also held while another thread counts as woken, and a woken thread may always
+re-issue its own parked first pass (``HOLD_RULE``, ``HOLD_EXEMPTS_REPLAY``).
+The model has no turns, so the two modes differ only in this hold and in the
+entry hold.
 
-In interleaved mode (``INTERLEAVED``) no first pass is held for another
-thread. A first pass issues in a step of its own, in which it takes the banks
-of every other woken thread, and sends its lock-read in a later step, which
-stands for E1 and E2. A packet of another thread that issues in between first
-lets the lock-read go, because a packet issued later reaches E2 later. A
-write pass is not ordered in this way, because a write micro-op that issues up
-to two cycles before the first pass sends its write-unlock after the first
-pass has taken the banks and before its lock-read.
+Queue of waiting threads
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-A thread's banks are those on which its last requests met another thread's
-lock. The model records them when the requests are served, so a wake recorded
-while the packet still waits for its answers counts at once. The RTL also
-counts a request that meets a lock-read which was itself retried, and the
-model leaves that case out.
+For each thread the model keeps whether it waits and the banks it waits on,
+and for each pair of waiting threads which of the two began to wait first.
+The closing below is made in both modes (``CLOSE_RULE``).
 
-A lock-read to a bank that was taken is not sent. The core answers it RETRY
-and records the wake for the packet, the thread's own banks are cleared, and
-the thread parks and replays. The replay takes the banks again like any first
-pass. The reserved thread's first passes are never closed, but its banks are
-taken by the first passes of the other threads. ``HOLD_RULE`` switches the
-closing off in interleaved mode and the hold off in dynamic mode.
+A thread that is not waiting joins the queue, behind every waiting thread,
+when one of its requests meets another thread's lock or when its lock-read is
+closed. It waits on the banks of the requests that met the lock, or on every
+bank that was closed to the lock-read. A waiting thread keeps its place when
+an attempt meets a lock again or is closed again. When one of its attempts
+reaches the memory, its banks become those of the requests that met a lock,
+or else the banks of all its requests. A closed attempt leaves them as they
+are.
 
-At two threads the clearing of the banks changes nothing.
-``protocol_interleaved_closed_keeps_banks`` reaches the same states as
-``protocol_interleaved`` and finds no error. A thread is closed only on banks
-of the other thread, which met a lock of the closed thread, and the closed
-thread's own last requests were then its lock-read and write-unlock, which met
-no lock.
+The thread stops waiting, loses its place and has its banks cleared when its
+packet commits, takes the interrupt entry in its own W, or is abandoned. A
+memop first pass waits until its write pass. The microarchitecture ends that
+wait in the decision cycle of the first pass, but a lock-read whose banks are
+taken after that cycle reaches E2 only after the write-unlock, so the two
+ends are the same at the level of the model.
+
+The lock-read step of a first pass takes the banks of the threads ahead of it.
+These are every waiting thread if its own thread is not waiting, and the
+waiting threads that began to wait before it if it is. The reserved thread's
+lock-reads are never closed, and its banks are taken like those of any other
+thread. If the lock-read touches a taken bank, it is not sent. The core
+answers it RETRY and records the wake for the packet, and the thread parks and
+replays. The microarchitecture takes the banks in R from the queue and from
+the requests in E2 of the same cycle, so a lock-read in E1 sees every access
+that met a lock up to the cycle before. The lock-read step of the model sees
+the same, because every request before it has been served.
+
+With the closing on, neither the hold of dynamic mode nor the owner's hold
+after its write pass is needed for the starvation bounds. Both runs with one
+of them off (``protocol_no_hold``, ``protocol_no_after_write_hold``) find no
+error. Each hold only removes orders of steps, so no weaker form of either
+needs a run of its own for the safety properties. The hold of dynamic mode
+saves the issue slot of a first pass that would be closed, and its exemption
+for a woken replay is still needed against deadlock
+(``protocol_hold_on_replay``).
 
 Checks
 ~~~~~~
@@ -127,11 +157,14 @@ The model checks:
   nothing, a retried write-unlock and a write-unlock from a thread that holds
   no lock are errors,
 * no deadlock, and from every state every thread can finish (liveness),
-* no lost wake: a PARKED thread always has a wake in flight or waits on a bank
-  locked by another thread (with spurious wakes off),
-* memop starvation: a thread is blocked during at most ``STREAK_BOUND`` lock
-  holds in a row, counting only holds by a non-reserved owner whose lock-read
-  was the first attempt of its packet to reach the memory,
+* no lost wake: a PARKED thread always has a wake on its way or waits on a
+  bank locked by another thread (with spurious wakes off),
+* lock starvation bound: a thread meets at most ``STREAK_BOUND`` lock holds in
+  a row, counting only holds by a non-reserved owner whose lock-read was the
+  first issue of its packet, until one of its attempts reaches the memory and
+  meets no lock,
+* queue bound: a thread is blocked during at most ``NUM_THREADS`` - 1 lock
+  holds in a row by non-reserved owners, every such hold counted,
 * closed thread: a thread whose lock-read is closed while it is blocked is
   not blocked by another counted hold before one of its attempts finds the
   bank free,
@@ -141,22 +174,30 @@ The model checks:
   pass of the reserved thread stopped by the request hold, an entry that
   abandons a parked or woken packet, and a packet that takes the entry in its
   own W,
-* interleaved mode: two covers must be met, a lock-read closed for a woken
-  thread, and a first pass to another bank that is sent while a bank of a
-  woken thread is taken for it.
+* the queue: three covers must be met, a closed lock-read that joins the
+  queue, the replay of a waiting thread closed by a thread that began to wait
+  before it, and, with two memop banks, a first pass to one bank that is sent
+  while the other bank of a waiting thread is closed to it.
 
 The starvation count follows the bound of the microarchitecture, which is
-stated for new first passes. A lock taken by a replay after an attempt that
-reached the memory is not counted, because every thread woken by one unlock
-may replay and only one of them gets the lock. A replay of a closed lock-read
-is counted, because the closed attempt never reached the memory. At two
-threads the design runs ``protocol``, ``protocol_interleaved`` and
-``protocol_interleaved_reserved`` also find no error when every hold by a
-non-reserved owner is counted.
+stated for new first passes. A lock taken by a replay is not counted, because
+the replay belongs to a thread that was already waiting for the bank. A closed
+first pass joins the queue and keeps its place, so its replay is not new
+either. A hold is therefore counted only when the owner's lock-read is the
+first issue of its packet, and a closed lock-read counts as an issue. The
+thread is counted once per hold, however often it is retried during it.
 
-With the hold or the closing on, the bound is 1 at two threads. A thread that
-meets the lock is never blocked by a second hold before one of its attempts
-finds the bank free.
+The queue bound rests neither on that distinction nor on the queue state of
+the design. A thread is blocked from the first of its attempts that meets a
+lock or is closed. The hold in place at that attempt and every later hold of
+the same bank by a non-reserved owner count, whether or not an attempt of the
+thread meets them, until one of its attempts is answered with no RETRY at
+all. A RETRY of another cause does not end the count, because the thread
+keeps its place in the queue through it. A waiting thread lets through at
+most the threads ahead of it, each once, so the bound is ``NUM_THREADS`` - 1.
+
+``STREAK_BOUND`` is 1 in every run except ``protocol_bound_0``. The queue
+bound is 1 at two threads and 2 at three.
 
 Interrupt entry
 ~~~~~~~~~~~~~~~
@@ -186,7 +227,8 @@ first passes, next to the memop hold, and only the protocol model has several
 threads, a reserved thread and the memop hold. The replay model has one core
 thread and no turns. The protocol model checks that the holds always end,
 that they cannot deadlock with the memop hold, and that the memory rules and
-the starvation bound still hold when an entry abandons a packet.
+the starvation bounds still hold when an entry abandons a packet, which also
+ends the thread's wait.
 
 The request hold keeps the reserved thread's write pass off the own turn that
 the micro-op needs, and the 12-cycle bound rests on it. The entry hold leaves
@@ -213,23 +255,45 @@ abandons a parked packet directly and sends no micro-op.
 Three threads
 ~~~~~~~~~~~~~
 
-The runs ``protocol_three_*`` set ``NUM_THREADS`` to 3 in interleaved mode,
-with every memop on W. Each thread runs its program once in
-``protocol_three_interleaved`` and ``protocol_three_interleaved_live``, and
-twice in ``protocol_three_interleaved_closed``, which raises ``STREAK_BOUND``
-to 4 so that only the closed-thread check can fail. In
-``protocol_three_interleaved_live`` the bound is 2, which a thread with two
-other memops against it cannot exceed, so the run checks deadlock, liveness
-and the other properties only.
+The runs ``protocol_three*`` set ``NUM_THREADS`` to 3, with every memop on W.
+``protocol_three`` (dynamic mode) and ``protocol_three_interleaved`` run the
+program once per thread. ``protocol_three_interleaved_closed`` runs it twice,
+so that a thread that has been served issues new first passes while other
+threads still wait, and the closed-thread check has holds to count. It leaves
+out the injected RETRY answers (``RANDOM_RETRY``), which the one-pass runs
+keep. With them the one-pass run needs about sixteen times the states it
+needs without them (5,810,042 against 360,103), which for two passes would
+come to some 75 million states. Conflict retries of packet 1 and closed
+lock-reads still make threads park and replay. The design runs at three
+threads find no error, with the lock starvation bound at 1 and the queue bound
+at 2.
 
-At three threads the starvation bound does not hold. A woken thread can meet
-the lock of a new first pass that issued before its wake, and a thread whose
-lock-read was closed can meet the lock of a new first pass that issued after
-its banks were cleared. The two cases are given under Counterexamples. The
-first one does not depend on the closing and also exists in dynamic mode,
-where the hold in S cannot see a wake that arrives after the first pass has
-issued. The model does not show it in dynamic mode, because a first pass
-there sends its lock-read in the step in which it issues.
+Three mutation runs need the third thread, because they find no error at two:
+the closing off in dynamic mode, where the hold alone stands in front of the
+bank (``protocol_three_no_close``), the wait counted from the wake, and the
+banks taken at issue. At two threads the only first pass that can lock the
+bank after an unlock is the owner's, and the owner issues it only after its
+unlock wakes have arrived and the access of the other thread has met the
+lock. With the closing off in dynamic mode, the queue bound fails already at
+two threads (``protocol_no_close``). The waiting thread's replay finds the
+bank free but is answered with an injected RETRY. The thread has re-issued,
+so the hold does not stop the owner's next first pass, which locks the bank
+before the replay comes again.
+
+``protocol_three_interleaved_reserved`` runs three threads in interleaved mode
+with one of them reserved, one pass each and no injected RETRY answers. With
+injected RETRY answers the same run was tried and stopped after 30 minutes,
+at 29,730,000 states with 7,106,446 more in the queue and 2.7 GB in use.
+
+A run at four threads in interleaved mode (``NUM_THREADS`` 4, ``ITERATIONS``
+1, ``MEMOP_BANKS`` 1) was tried with one search thread and stopped after
+30 minutes. It had searched 21,630,000 states, with 6,818,346 more in the
+queue and 2.2 GB in use, and the queue was still growing. Without injected
+RETRY answers, and with the unlock wake delivered in the step of the unlock
+(``UNLOCK_WAKE_STEP``), it had searched 16,150,000 states after 20 minutes
+with 1,175,129 in the queue, and was stopped as well. No four-thread run is
+therefore in the list, and the bound at four threads rests on the argument of
+the microarchitecture document (Memops).
 
 Replay model
 ------------
@@ -272,7 +336,7 @@ inserted in its place. The micro-op takes the data of the lock-read from the
 first pass's W and sends the write-unlock in its own E2, four cycles after the
 lock-read. Every request can be answered OK, RETRY or, once per run, ERROR,
 except the write-unlock, which is always OK. The lock-read of a first pass in
-E2 can also be closed, as in interleaved mode for a woken thread. It is then
+E2 can also be closed, as for a thread behind a waiting thread. It is then
 not sent, it is answered RETRY in W, and the wake is recorded for the packet
 in E2. One interrupt can abandon a parked packet instead of the ERROR. An
 exception goes to the handler and continues after the faulting packet. An
@@ -340,18 +404,15 @@ Results
 -------
 
 States are those of the search with one thread. Time is the wall-clock time
-of the whole run (rumur 2025.02.02, the C compiler and the search), with two
-runs in parallel on the eight-core build machine while other jobs ran on it
-(load average about 4 to 5). The search alone takes at most 446 seconds
-(``protocol_three_interleaved_live``), which also needs the most memory,
-389 MB. The second bank and the reference values of the starvation count
-raise the state counts of the two-thread runs four to five times over those of
-the model with one bank, and the runs of interleaved mode reach more states
-than those of dynamic mode because a first pass there takes two steps. The
-state counts of ``protocol_no_request_hold`` and
-``protocol_no_entry_hold`` equal that of ``protocol_reserved``, and that of
-``protocol_interleaved_closed_keeps_banks`` equals that of
-``protocol_interleaved``.
+of the whole run (rumur 2025.02.02, the C compiler, the search and the
+liveness check), with two runs in parallel on the eight-core build machine
+while other jobs ran on it. Because the threads are symmetric, a two-thread
+run without a reserved thread needs fewer states than the same run with one.
+``protocol_no_hold`` and ``protocol_interleaved`` reach the same number of
+states, because without the hold in S the two modes differ only in the entry
+hold. ``protocol_three`` and ``protocol_three_interleaved`` also reach the
+same number of states. The state counts of ``protocol_no_request_hold`` and
+``protocol_no_entry_hold`` equal that of ``protocol_reserved``.
 
 .. list-table::
    :header-rows: 1
@@ -364,227 +425,242 @@ state counts of ``protocol_no_request_hold`` and
    * - protocol
      - design
      - no error
-     - 277,659
-     - 18
+     - 256,234
+     - 45
    * - protocol_reserved
-     - thread 1 reserved, one interrupt
+     - one thread reserved, one interrupt
      - no error
-     - 1,208,504
-     - 60
+     - 2,506,341
+     - 261
    * - protocol_reserved_spurious
-     - thread 1 reserved, spurious wakes on
+     - one thread reserved, spurious wakes on
      - no error
-     - 4,079,547
-     - 191
+     - 16,768,535
+     - 1635
    * - protocol_spurious
      - spurious wakes on
      - no error
-     - 997,941
-     - 54
+     - 2,046,764
+     - 226
    * - protocol_no_hold
-     - no hold rule
-     - starvation bound
-     - 22,628
-     - 4
+     - no memop hold in dynamic mode
+     - no error
+     - 260,227
+     - 46
+   * - protocol_no_after_write_hold
+     - owner's first pass not held for its unlock wakes
+     - no error
+     - 264,901
+     - 46
+   * - protocol_no_request_hold
+     - one thread reserved, no request hold
+     - no error
+     - 2,506,341
+     - 230
+   * - protocol_no_entry_hold
+     - one thread reserved, no entry hold
+     - no error
+     - 2,506,341
+     - 251
    * - protocol_bound_0
      - bound 0
-     - starvation bound
-     - 9
-     - 4
-   * - protocol_hold_late
-     - hold ignores a wake recorded before the W decision
-     - starvation bound
-     - 22,632
-     - 5
-   * - protocol_hold_registered
-     - hold waits for the registered park
-     - starvation bound
-     - 22,631
-     - 5
-   * - protocol_unlock_wake_late
-     - unlock wake delayed
-     - starvation bound
-     - 29,058
-     - 5
+     - lock starvation bound
+     - 25
+     - 27
    * - protocol_hold_on_replay
      - hold also applies to a woken memop replay
      - deadlock
-     - 2,450
-     - 4
+     - 2,215
+     - 25
    * - protocol_no_conflict_wake
      - no wake after a conflict retry
      - lost wake
-     - 797
-     - 3
-   * - protocol_no_request_hold
-     - thread 1 reserved, no request hold
-     - no error
-     - 1,208,504
-     - 59
-   * - protocol_no_entry_hold
-     - thread 1 reserved, no entry hold
-     - no error
-     - 1,208,504
-     - 62
+     - 741
+     - 22
    * - protocol_streak_kept_on_abandon
-     - thread 1 reserved, streak kept across an abandon
-     - starvation bound
-     - 86,917
-     - 7
+     - one thread reserved, streak kept across an abandon
+     - lock starvation bound
+     - 180,636
+     - 29
+   * - protocol_no_close
+     - no closing
+     - queue bound
+     - 17,956
+     - 22
    * - protocol_interleaved
      - interleaved mode
      - no error
-     - 387,327
-     - 22
+     - 260,227
+     - 38
    * - protocol_interleaved_reserved
-     - interleaved mode, thread 1 reserved, one interrupt
+     - interleaved mode, one thread reserved, one interrupt
      - no error
-     - 1,601,657
-     - 82
+     - 2,578,645
+     - 231
    * - protocol_interleaved_reserved_spurious
-     - interleaved mode, thread 1 reserved, spurious wakes on
+     - interleaved mode, one thread reserved, spurious wakes on
      - no error
-     - 5,396,523
-     - 265
+     - 16,818,073
+     - 1568
    * - protocol_interleaved_spurious
      - interleaved mode, spurious wakes on
      - no error
-     - 1,395,561
-     - 76
-   * - protocol_interleaved_lock_late
-     - interleaved mode, banks of a woken thread known only at its W decision
-     - starvation bound
-     - 31,441
-     - 6
+     - 2,062,814
+     - 215
    * - protocol_interleaved_no_close
      - interleaved mode, no closing
-     - starvation bound
-     - 23,973
-     - 5
-   * - protocol_interleaved_banks_at_e1
-     - interleaved mode, banks taken when the lock-read is sent instead of at issue
-     - starvation bound
-     - 31,335
-     - 5
+     - queue bound
+     - 9,600
+     - 23
+   * - protocol_interleaved_no_order
+     - interleaved mode, a waiting thread closed by every waiting thread
+     - liveness
+     - 260,489
+     - 39
    * - protocol_interleaved_closed_replay_exempt
      - interleaved mode, replay of a closed lock-read never closed
-     - starvation bound
-     - 51,990
-     - 6
-   * - protocol_interleaved_unlock_wake_late
-     - interleaved mode, unlock wake delayed
-     - starvation bound
-     - 41,642
-     - 6
-   * - protocol_interleaved_closed_keeps_banks
-     - interleaved mode, closed lock-read keeps the thread's banks
+     - queue bound
+     - 28,271
+     - 18
+   * - protocol_interleaved_wait_ends_at_send
+     - interleaved mode, wait ended when the lock-read is sent
+     - queue bound
+     - 24,556
+     - 20
+   * - protocol_interleaved_reserved_no_close
+     - interleaved mode, one thread reserved, its waits close nothing
+     - queue bound
+     - 88,082
+     - 24
+   * - protocol_interleaved_closed_no_mark
+     - interleaved mode, closed lock-read leaves the queue
+     - queue bound
+     - 125,659
+     - 19
+   * - protocol_three
+     - three threads, one pass
      - no error
-     - 387,327
-     - 21
+     - 5,810,042
+     - 930
+   * - protocol_three_no_close
+     - three threads, one pass, no closing
+     - lock starvation bound
+     - 1,104
+     - 11
    * - protocol_three_interleaved
      - interleaved mode, three threads, one pass
-     - starvation bound
-     - 4,728
-     - 4
-   * - protocol_three_interleaved_closed
-     - interleaved mode, three threads, bound 4
-     - closed thread blocked again
-     - 3,377,910
-     - 103
-   * - protocol_three_interleaved_live
-     - interleaved mode, three threads, one pass, bound 2
      - no error
-     - 5,741,943
-     - 451
+     - 5,810,042
+     - 892
+   * - protocol_three_interleaved_closed
+     - interleaved mode, three threads, no injected RETRY
+     - no error
+     - 4,721,736
+     - 650
+   * - protocol_three_interleaved_reserved
+     - interleaved mode, three threads, one pass, one thread reserved, no injected RETRY
+     - no error
+     - 11,855,326
+     - 1504
+   * - protocol_three_interleaved_wait_from_wake
+     - interleaved mode, three threads, one pass, wait counted from the wake
+     - lock starvation bound
+     - 3,668
+     - 23
+   * - protocol_three_interleaved_banks_at_issue
+     - interleaved mode, three threads, one pass, banks taken at issue
+     - lock starvation bound
+     - 2,064
+     - 18
    * - replay
      - design
      - no error
      - 9,009
-     - 4
+     - 10
    * - replay_no_lock
      - no lock thread
      - no error
      - 3,543
-     - 5
+     - 9
    * - replay_spurious
      - spurious wakes on
      - no error
      - 10,055
-     - 3
+     - 7
    * - replay_wake_any_request
      - wake record reset by any request
      - lost wake
      - 470
-     - 4
+     - 6
    * - replay_entry_kept
      - entry not cleared on exception
      - entry feeds another packet
      - 7,188
-     - 3
+     - 7
    * - replay_retry_beats_error
      - RETRY beats ERROR
      - ERROR packet parks
      - 228
-     - 2
+     - 6
    * - replay_retry_beats_error_hang
      - RETRY beats ERROR, priority check off
      - lost wake
      - 5,093
-     - 3
+     - 6
    * - replay_entry_any_packet
      - done bits used by any packet
      - entry cleared before use
      - 2,599
-     - 3
+     - 5
    * - replay_no_store_rule
      - no store rule
      - store by a removed packet
      - 1,711
-     - 2
+     - 6
    * - replay_gate_writes_only
      - only stores and write-unlocks gated in E2
      - lock held only ahead of a write-unlock
      - 5,157
-     - 3
+     - 7
    * - replay_gate_reads_only
      - only loads and lock-reads gated in E2
      - store by a removed packet
      - 2,965
-     - 3
+     - 7
    * - replay_entry_late
      - entry written from the port in the cycle after W
      - replay returns another packet's data
      - 2,555
-     - 3
+     - 5
    * - replay_wake_after_w_ignored
      - registered park ignores a wake of its own cycle
      - lost wake
      - 447
-     - 4
+     - 5
    * - replay_mwr_kept
      - write micro-op kept when its first pass is removed
      - packet in flight while parked
      - 5,485
-     - 3
+     - 5
    * - replay_kill_spares_r
      - registered decision does not remove the packet in R
      - packet in flight while parked
      - 449
-     - 3
+     - 4
    * - replay_closed_no_wake
      - closed lock-read records no wake
      - lost wake
      - 7,799
-     - 3
+     - 6
 
-The whole script took 981 seconds.
+The whole script made 46 runs and took 5177 seconds.
 
 Decisions
 ---------
 
 The models needed the following rules, which the interface and the
-microarchitecture did not state. The RTL and the memory models of the
-testbench must follow them.
+microarchitecture did not state at first. The RTL and the memory models of
+the testbench must follow them.
 
 #. Every RETRY is followed by a wake. A RETRY on a locked bank is woken at the
    unlock. A RETRY from a conflict of the cycle (read and write of one bank,
@@ -596,55 +672,60 @@ testbench must follow them.
    before the RETRY response. A wake counts for the packet in every cycle from
    its E2 to its W, and also in the cycle after W, in which the registered
    decision parks the thread. A wake in that cycle keeps the thread running.
-#. A thread counts as woken for the hold of dynamic mode and for the banks of
-   interleaved mode from the cycle after its wake is recorded, while its
-   packet is still between E2 and W and in the cycle of the registered
-   decision, and until the thread re-issues the packet or the packet commits.
-   The protocol model has no cycles and counts the thread from the step in
-   which the wake is recorded. In interleaved mode a woken thread's banks must
-   be known from its requests and not from the W decision, or a wake recorded
-   before the decision is missed (``protocol_interleaved_lock_late``).
+#. A thread counts as woken for the hold of dynamic mode from the cycle after
+   its wake is recorded, while its packet is still between E2 and W and in
+   the cycle of the registered decision, and until the thread re-issues the
+   packet or the packet commits. The protocol model has no cycles and counts
+   the thread from the step in which the wake is recorded.
 #. In dynamic mode a woken thread may re-issue its own parked memop first pass
    while another thread is also woken. Without this exemption two woken
    threads with memops hold each other forever (``protocol_hold_on_replay``).
-   In interleaved mode the replay of a closed lock-read takes the banks again
-   like any first pass. If it were exempt, the closed thread would lock the
-   bank ahead of the woken thread that closed it
-   (``protocol_interleaved_closed_replay_exempt``).
-#. In interleaved mode the banks are taken when the first pass issues, not
-   when its lock-read is checked in E1. A woken thread that re-issues between
-   the two is no longer counted in E1, although its replay reaches E2 behind
-   the lock-read (``protocol_interleaved_banks_at_e1``).
+#. The threads that wait for a bank are kept as a queue, and no memop first
+   pass other than the reserved thread's locks a bank ahead of a thread that
+   waits for it. The rules of the queue are given in the microarchitecture
+   (Memops). The model needs each of them, and breaking one fails a starvation
+   bound or liveness (Counterexamples): waiting from the access that met the
+   lock and not from the wake (``protocol_three_interleaved_wait_from_wake``),
+   a closed lock-read that joins the queue and keeps its place
+   (``protocol_interleaved_closed_no_mark``), a wait that lasts through the
+   lock (``protocol_interleaved_wait_ends_at_send``), a closed replay that is
+   closed again (``protocol_interleaved_closed_replay_exempt``), waits of the
+   reserved thread that close the others
+   (``protocol_interleaved_reserved_no_close``) and a waiting thread closed
+   only by the threads ahead of it (``protocol_interleaved_no_order``).
+#. The banks closed to a first pass are taken when its lock-read is about to
+   be sent, in R from the queue and from the requests in E2 of the same cycle.
+   Taken when the first pass issues, they miss a thread that meets a lock
+   after the issue (``protocol_three_interleaved_banks_at_issue``).
 #. A closed lock-read is answered RETRY by the core, and the wake is recorded
    for the packet in E2, so the thread parks and replays without a wake from
    the memory (``replay_closed_no_wake``).
-#. The unlock wake must reach the woken state before the owner can issue its
-   next memop first pass. The memory sends it in the cycle after the
-   write-unlock request, and a thread issues no memop first pass in its first
-   own turn after its own write pass, so a registered wake is seen in time.
-   The rule is needed in both modes (``protocol_unlock_wake_late``,
-   ``protocol_interleaved_unlock_wake_late``). The protocol model has no
-   cycles and represents it by delivering the unlock wake together with the
-   unlock.
+#. The memory sends the unlock wake in the cycle after the write-unlock
+   request, and a thread issues no memop first pass in its first own turn
+   after its own write pass, so the woken state is registered before the
+   owner's next first pass. With the queue this is no longer needed for the
+   starvation bounds (``protocol_no_after_write_hold``). It keeps the owner's
+   first pass from being closed in E1 after the hold of dynamic mode let it
+   through.
 #. Only the replay of a parked packet uses the done bits. The packet is marked
    as the replay when it is the first packet of its thread issued after the
    registered park, the entry is looked up in E2, and that choice travels with
    the packet to W.
-#. The starvation bound counts lock holds, not RETRY answers. Early, stale or
+#. The starvation bounds count lock holds, not RETRY answers. Early, stale or
    spurious wakes can make a thread retry several times during one hold,
    which only costs replays. Holds by the reserved thread are not counted,
-   because the reserved thread is exempt from the hold and the closing and
-   can starve other threads on one word. Holds by a replay after an attempt
-   that reached the memory are not counted either (Checks).
+   because the reserved thread is exempt from the closing and can starve
+   other threads on one word. The lock starvation bound also leaves out holds
+   whose lock-read was not the first issue of its packet (Checks).
 #. Every E2 request, reads as well as writes, is gated by the registered
    decision of its thread. Gating only the writes leaves a lock-read of a
    removed first pass in flight, and gating only the reads lets a store of a
    removed packet through.
 #. An interrupt entry that abandons a parked or woken packet ends the woken
-   state of its thread, so the memop hold no longer counts the thread, and the
-   owner may lock the bank again while the handler runs. The starvation bound
-   therefore counts from the packet fetched again after the handler. Counted
-   across the abandon, the bound fails (``protocol_streak_kept_on_abandon``).
+   state and the wait of its thread, so the owner may lock the bank again
+   while the handler runs. The starvation bounds therefore count from the
+   packet fetched again after the handler. Counted across the abandon, the
+   lock starvation bound fails (``protocol_streak_kept_on_abandon``).
 
 Counterexamples
 ---------------
@@ -652,25 +733,8 @@ Counterexamples
 Each failing run gives a trace that a directed test must reproduce on the RTL.
 Cycles of the replay model count from reset, with packet 0 selected in S in
 cycle 0, and a registered decision is named by the cycle in which it acts
-(the cycle after W).
-
-Hold rule off. Thread 1 meets the lock of thread 0. Thread 0 unlocks, wakes
-thread 1 and locks W again with its next memop before thread 1 replays, so
-thread 1 meets a second hold.
-
-Hold ignores an early wake. Thread 1 meets the lock of thread 0. Thread 0
-unlocks while the RETRY response of thread 1 is still on its way, so the wake
-is recorded before the W decision. Thread 0 runs packets 1 and 2 and starts a
-new memop while thread 1 still waits for its answer, and thread 1 meets the
-second hold at its replay.
-
-Hold waits for the registered park. As above, but thread 0 starts its new
-memop after the W decision of thread 1 and before its registered park. This is
-the two-thread memop loop in which the owner locks again every eight cycles.
-
-Late unlock wake. The wake of thread 1 is still on its way when thread 0, the
-owner, issues its next memop, so the hold does not see thread 1 and it meets
-the second hold.
+(the cycle after W). In the protocol model a thread locks W when its
+lock-read is sent and takes the lock.
 
 Hold on the replay. Both memop first passes are answered with an injected
 RETRY, and both threads park and are woken. Each sees the other as woken and
@@ -679,60 +743,73 @@ neither re-issues.
 No conflict wake. The two loads of packet 1 meet in different rows, port 1
 is retried, and the thread parks with no wake on its way.
 
-Banks known at the decision. In interleaved mode the banks of thread 1 count
-only from its W decision instead of its requests. Thread 1 meets the lock of
-thread 0, and the unlock wake is recorded while its RETRY response is still on
-its way. Its bank is not taken yet, so thread 0 runs packets 1 and 2 and locks
-W with its next memop before the W decision of thread 1, which meets this
-second hold at its replay.
+Streak kept across an abandon. Thread 0 is reserved. Its memop first pass
+meets the lock of thread 1, and the unlock wake is recorded before its W
+decision. Thread 1 runs packets 1 and 2. The interrupt request comes, and the
+first pass of thread 0 takes the entry in its own W instead of parking, which
+also ends its wait. Thread 1 locks W with its next memop, and thread 0 meets
+this second hold when it fetches the memop again.
 
-Closing off. As with the hold rule off, in interleaved mode. Thread 0 locks W
-again with its next memop before thread 1 replays.
+Closing off (``protocol_interleaved_no_close``). Thread 0 meets the lock of
+thread 1 and waits. Thread 1 unlocks, runs packets 1 and 2 and locks W again
+with its next memop before thread 0 replays, so thread 0 is blocked during a
+second hold.
 
-Banks taken in E1. Thread 1 meets the lock of thread 0 and is woken at the
-unlock. Thread 0 issues its next first pass, and thread 1 re-issues its
-parked memop before that lock-read is checked. Thread 1 no longer counts as
-woken there, so the lock-read is sent and locks W, and the replay of thread 1,
-which reaches E2 behind it, meets the second hold.
+No queue order (``protocol_interleaved_no_order``). A waiting thread is closed
+by every other waiting thread. Thread 0 meets the lock of thread 1, and the
+next first pass of thread 1 is closed and joins the queue. From then on the
+replay of each thread is closed by the other, and neither memop can commit.
 
-Closed replay exempt. Thread 1 meets the lock of thread 0 and is woken at the
-unlock. The next first pass of thread 0 is closed, and its replay, exempt from
-the closing, issues before thread 1 re-issues and locks W, so thread 1 meets
-the second hold.
+Closed replay exempt. Thread 0 meets the lock of thread 1. The next first
+pass of thread 1 is closed and joins the queue behind thread 0, but its
+replay, exempt from the closing, locks W before thread 0 replays. Thread 0 is
+blocked during both holds of thread 1. The lock starvation bound does not see
+this, because the second hold is that of a replay.
 
-Late unlock wake in interleaved mode. As the late unlock wake above. The wake
-of thread 1 is still on its way when thread 0 issues its next first pass,
-which takes no bank and locks W.
+Wait ended at the send (``protocol_interleaved_wait_ends_at_send``). Thread 0
+meets the lock of thread 1 and waits. Thread 1 unlocks and runs packets 1 and
+2. The replay of thread 0 finds W free but is answered with an injected
+RETRY, and in this run the thread leaves the queue when its lock-read is
+sent. The next first pass of thread 1 is not closed and locks W, so thread 0
+is blocked during a second hold. The lock starvation bound does not see it,
+because the attempt that found W free reset the count.
 
-Streak kept across an abandon. Thread 1 is reserved. Its memop first pass
-meets the lock of thread 0, and the unlock wake is recorded before its RETRY
-response. Thread 0 runs packets 1 and 2. The interrupt request comes, and the
-first pass of thread 1 takes the entry in its own W instead of parking, so
-thread 1 no longer counts as woken. Thread 0 locks W with its next memop, and
-thread 1 meets this second hold when it fetches the memop again.
+Waits of the reserved thread ignored
+(``protocol_interleaved_reserved_no_close``). Thread 0 is reserved and meets
+the lock of thread 1. Its wait closes nothing, and the next first pass of
+thread 1 locks W again before thread 0 replays.
 
-Three threads, wake after the issue (``protocol_three_interleaved``). In
-cycles of interleaved mode, thread 0 issues a first pass at 0, locks the bank
-at 3, sends the write-unlock at 7, and the memory wakes the retried threads at
-8. The first pass of thread 1 (at 1) meets the lock at 4. Thread 2 issues a
-new first pass at 6, when thread 1 is not yet woken, so no bank is taken, and
-its lock-read at 9 locks the bank. Thread 1 replays at 9 and meets that lock
-at 12. In dynamic mode the hold in S at 6 does not see thread 1 either.
+Closed lock-read without a mark (``protocol_interleaved_closed_no_mark``).
+Thread 0 meets the lock of thread 1 and waits. The next first pass of thread
+1 is closed but does not join the queue. Thread 0 replays, locks W, runs
+packets 1 and 2 and locks W again with its next memop, which nothing closes.
+Thread 1 is blocked during both holds.
 
-Three threads, closed thread blocked again
-(``protocol_three_interleaved_closed``). In cycles of interleaved mode,
-thread 0 issues a first pass at 0, locks the bank at 3 and unlocks it at 7.
-The first passes of thread 1 (at 1) and thread 2 (at 2) meet the lock at 4
-and 5, and both threads are woken at 8. Thread 1 replays at 9, while thread 2
-counts as woken, so the lock-read of thread 1 is closed, its banks are cleared
-and its wake is recorded at 12. Thread 2 replays at 10, when thread 1 no longer counts
-because it has re-issued, locks the bank at 13 and unlocks it at 17. Thread 0
-issues its next first pass at 16, after other packets at 8 and 12. Thread 1
-is woken but has no bank, and thread 2 is not woken, so no bank is taken, and
-the lock-read at 19 locks the bank again. Thread 1 replays at 17 and meets
-that lock at 20. In the model trace the replay of thread 2 is retried instead
-of locking, and the second hold on thread 1 is the same. Without the clearing
-the run still fails, through a wake after the issue as in the case above.
+Three threads, hold without closing (``protocol_three_no_close``). In dynamic
+mode with the closing off, thread 1 locks W and the first pass of thread 2
+meets the lock. Thread 1 unlocks, and thread 0 issues a new first pass while
+the unlock wake of thread 2 is still on its way, so the hold does not see
+thread 2. The first pass locks W, and thread 2 meets this second new hold at
+its replay. In cycles, the first pass of thread 0 is in S in the cycle of the
+write-unlock or the one after.
+
+Three threads, wait counted from the wake
+(``protocol_three_interleaved_wait_from_wake``). Thread 1 locks W, and the
+lock-read of thread 2 meets the lock. Thread 0 has issued a first pass.
+Thread 1 unlocks, and the lock-read of thread 0 is sent before the unlock
+wake of thread 2 arrives. Counted only from its wake, thread 2 is not waiting
+yet, so the lock-read of thread 0 is not closed and locks W, and thread 2
+meets this second new hold at its replay. In cycles, the first pass of thread
+0 is in R in the cycle of the write-unlock or the one after, when the wake is
+registered.
+
+Three threads, banks taken at issue
+(``protocol_three_interleaved_banks_at_issue``). Thread 1 locks W. Thread 0
+issues a first pass, and only then does the lock-read of thread 2 meet the
+lock. Thread 1 unlocks. The lock-read of thread 0, whose banks were taken at
+its issue, is not closed and locks W, and thread 2 meets this second new hold
+at its replay. In cycles, the first pass of thread 0 is in R in the cycle in
+which the access of thread 2 meets the lock in E2.
 
 Wake record reset by any request. Packet 0 (S at 0) is retried on port 1 in
 E2 at 3, and its wake arrives at 4 while it is in E3. Packet 1 (S at 2) sends
@@ -798,20 +875,6 @@ thread is PARKED at 31 with no wake in flight.
 
    * - Run
      - Directed test needed
-   * - protocol_no_hold
-     - Two threads run memops on one word, and the retried thread commits its
-       memop after at most one hold of the other thread.
-   * - protocol_hold_late
-     - The owner unlocks in the cycle before a retried thread's W, and the
-       owner's next memop first pass is held until the retried thread
-       re-issues.
-   * - protocol_hold_registered
-     - Two threads loop on memops to one bank in interleaved mode, with the
-       unlock wake arriving in the retried thread's W, and the owner's next
-       first pass is held in the cycle of the registered park.
-   * - protocol_unlock_wake_late
-     - Back-to-back memops of one thread against a retried thread, and the
-       second first pass waits for the woken thread.
    * - protocol_hold_on_replay
      - Two threads park on memop first passes (injected RETRY), both are
        woken in the same cycle, and both memops commit.
@@ -822,30 +885,38 @@ thread is PARKED at 31 with no wake in flight.
      - A memop first pass of the reserved thread, retried on the lock of
        another thread, takes an interrupt entry in its W, and after the
        handler returns the memop commits after at most one more hold.
-   * - protocol_interleaved_lock_late
-     - In interleaved mode the owner unlocks while a retried thread's
-       packet is in E3, and the owner's next memop lock-read is closed until
-       the retried thread re-issues.
    * - protocol_interleaved_no_close
      - Two threads run memops on one word in interleaved mode, and the
        retried thread commits its memop after at most one lock of the other
        thread.
-   * - protocol_interleaved_banks_at_e1
-     - In interleaved mode a woken thread re-issues its parked memop in one of
-       the two cycles after the owner's next first pass issues, and that
-       first pass is closed.
+   * - protocol_interleaved_no_order
+     - Two threads loop on memops to one word, the owner's next first pass is
+       closed behind the waiting thread, and both memops commit.
    * - protocol_interleaved_closed_replay_exempt
-     - In interleaved mode the owner's closed first pass replays while the
-       woken thread has not re-issued, and the replay is closed again.
-   * - protocol_interleaved_unlock_wake_late
-     - Back-to-back memops of one thread against a retried thread in
-       interleaved mode, and the second lock-read is closed.
-   * - protocol_three_interleaved
-     - Three threads in the cycle order of the counterexample, in both modes.
-       Under the current rules thread 1 meets the second hold.
-   * - protocol_three_interleaved_closed
-     - Three threads in the cycle order of the counterexample, in interleaved
-       mode. Under the current rules thread 1 meets the second hold.
+     - The owner's closed first pass replays while the waiting thread has not
+       re-issued, and the replay is closed again.
+   * - protocol_interleaved_wait_ends_at_send
+     - The memop replay of a waiting thread finds the bank free and is
+       answered RETRY by the memory, and the owner's next first pass is
+       closed.
+   * - protocol_interleaved_reserved_no_close
+     - The reserved thread meets the lock of another thread, and that
+       thread's next memop first pass is closed.
+   * - protocol_interleaved_closed_no_mark
+     - The owner's next first pass is closed behind the waiting thread, and
+       after the waiting thread's memop the closed thread takes the bank
+       before that thread's next first pass.
+   * - protocol_three_no_close
+     - Three threads in dynamic mode, with a third thread's memop first pass
+       in S in the cycle of the write-unlock, and its lock-read is closed.
+   * - protocol_three_interleaved_wait_from_wake
+     - Three threads in interleaved mode, with a third thread's memop first
+       pass in R in the cycle of the write-unlock or the one after, and its
+       lock-read is closed.
+   * - protocol_three_interleaved_banks_at_issue
+     - Three threads, with a memop first pass in R in the cycle in which
+       another thread's access meets the lock in E2, and its lock-read is
+       closed.
    * - replay_wake_any_request
      - A retried load packet followed at distance 2 by a load packet, with
        the wake given while the retried packet is in E3.
@@ -880,32 +951,33 @@ thread is PARKED at 31 with no wake in flight.
      - A retried packet with the next packet selected in S in its W cycle,
        and that packet commits only after the replay.
    * - replay_closed_no_wake
-     - A memop lock-read closed for a woken thread in interleaved mode, and
-       the thread replays the memop with no wake from the memory.
+     - A memop lock-read closed for a waiting thread, and the thread replays
+       the memop with no wake from the memory.
+
 
 Limits
 ------
 
 The protocol model does not contain ERROR answers, the L2, halt, single step,
 debug access, mode switches or interrupts of threads other than the reserved
-one. Of the two modes it separates only the memop hold and the closing, and
-the entry hold, and it has no turns. Its interrupt handler makes no access, IE
-is always set, and the request can be neither cancelled nor raised a second
-time in a run. It keeps at most one packet of each thread in flight, which is
-exact for its program because every pair of neighbouring packets contains a
-store or a memop. It has no cycle timing, so a lock can be held for any number
-of steps and the owner can run other packets between the RETRY and the W
-decision of another thread, or between that decision and the registered park.
-In dynamic mode a first pass sends its lock-read in the step in which it
-issues, so a wake that arrives between S and E2 of a first pass is not
-represented in that mode. A request that meets a lock-read which was itself
-retried is not counted as meeting a lock. It checks memops only with the add
-operation and runs the program at most twice per thread.
+one. It has no turns, so of the two modes it separates only the memop hold and
+the entry hold. Its interrupt handler makes no access, IE is always set, and
+the request can be neither cancelled nor raised a second time in a run. It
+keeps at most one packet of each thread in flight, which is exact for its
+program because every pair of neighbouring packets contains a store or a
+memop. Two cases of the queue therefore do not arise in it, a younger packet
+of a waiting thread that adds its banks to the wait, and a memop first pass
+of a thread whose older packet still waits, which the closing treats as a
+first pass of a waiting thread. It has no cycle timing, so a lock can be held
+for any number of steps and the owner can run other packets between the RETRY
+and the W decision of another thread, or between that decision and the
+registered park. A request that meets a lock-read which was itself retried is
+not counted as meeting a lock. It checks memops only with the add operation
+and runs the program at most twice per thread.
 
-The three-thread runs have one memop bank, and no three-thread run has a
-reserved thread or dynamic mode. A trial run at three threads in interleaved
-mode with thread 2 reserved, one pass and bound 2 found no error in 22,667,375
-states and took 1711 seconds, so it is not in the list.
+The three-thread runs have one memop bank. Only the one-pass runs without a
+reserved thread have injected RETRY answers, and no three-thread run has a
+reserved thread in dynamic mode.
 
 The replay model contains one core thread, no register hazards or bypass, no
 branches and no L2 fills (an injected RETRY with a later wake stands for

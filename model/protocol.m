@@ -362,7 +362,7 @@ begin
     closed_blocked[t] := false;
   end;
 
-  -- the queue bound is kept through a RETRY of another cause, which keeps the place
+  -- a RETRY of another cause keeps the place, so the queue count goes on
   if !any_retry then
     unblock(t);
   end;
@@ -500,7 +500,7 @@ begin
   end;
 end;
 
--- E1 and E2 of a first pass that may be closed
+-- R, E1 and E2 of a first pass that may be closed
 procedure send_lock_read(t : tid_t);
 var
   req : array [port_t] of req_t;
