@@ -227,23 +227,18 @@ interrupt points are in ``eel_flow_commit`` and ``eel_sched_irq``.
 Results
 -------
 
-On the current sources, with the own-turn rule of interleaved mode in
+On the current sources, with the queue of threads that wait for a bank in
 ``eel_sched`` and the simulations started from a random initial state,
-``make coverage`` in a run of ``.ci/run`` (four jobs on eight cores, 1092 s)
-gave 807 of 807 line points and 901 of 902 branch points, and every cover
-point was hit (39 of the test plan and 13 of the RTL). The one missed branch point is the age
-saturation of ``eel_sched`` described below. Two arms that the own-turn rule
-had put out of reach of the earlier cases are reached by the two cases below:
-the arm of ``eel_sched`` that passes a cancelled entry micro-op on as the
-committed wait, and the read of SSR in ``eel_flow`` that forwards the IE bit
-of an interrupt entry (``irq_fwd``).
-
-The points ``ClosedJoinsQueue``, ``ReplayClosedBehind`` and ``ClosedSameCycle``
-of ``eel_cover_sched`` were added after that run, with the queue of threads
-that wait for a bank. Every four-thread run of the scheduler's unit testbench
-built for coverage hits all three. The two-thread runs never hit
-``ClosedSameCycle``, because the lock met in the same cycle must be a third
-thread's. The full measurement has not been repeated with these points.
+``make coverage`` in a run of ``.ci/run`` (four jobs on eight cores beside
+other runs, 2022 s) gave 814 of 814 line points and 909 of 910 branch points,
+and every cover point was hit (42 of the test plan and 13 of the RTL). The
+one missed branch point is the age saturation of ``eel_sched`` described
+below. The points ``ClosedJoinsQueue``, ``ReplayClosedBehind`` and
+``ClosedSameCycle`` of ``eel_cover_sched`` cover the queue. Two arms that the
+own-turn rule of interleaved mode had put out of reach of the earlier cases
+are reached by the two cases below: the arm of ``eel_sched`` that passes a
+cancelled entry micro-op on as the committed wait, and the read of SSR in
+``eel_flow`` that forwards the IE bit of an interrupt entry (``irq_fwd``).
 
 Both arms need an entry micro-op in a turn that is not its thread's own. In
 interleaved mode every turn now stays with its owner (``EntryOwnTurn`` of

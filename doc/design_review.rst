@@ -106,7 +106,8 @@ endpoint is missing, and it reports the slack of each without failing on it.
        reserved thread is never closed.
      - ``c_memop_two_loops`` in both modes with a bound per iteration, the
        ``c_memop_queue_`` cases with the ``lock_wait`` bound, and the
-       protocol model run ``protocol_no_hold``. ``c_memop_shared``,
+       protocol model runs ``protocol_no_close`` and
+       ``protocol_three_no_close``. ``c_memop_shared``,
        ``c_memop_back_to_back`` and ``c_memop_all_threads`` reach the case
        but only have to finish within the cycle watchdog, which a thread
        that is held back for a while still does.
@@ -228,7 +229,8 @@ their RTL was written. Rows 17 to 21 are the faults found.
        and closes the lock-reads behind it, from the E2 of its access that
        met the lock, in both modes.
      - ``c_memop_two_loops`` in both modes with a bound per iteration, and the
-       protocol model runs ``protocol`` and ``protocol_hold_registered``
+       protocol model runs ``protocol`` and
+       ``protocol_three_interleaved_wait_from_wake``
    * - 19
      - A full decode after the thread select in S adds up to about 2.65 ns
        before wire load.

@@ -935,8 +935,8 @@ which of the two began to wait first (``older_q``).
   decision cycle, before its write-unlock in the next cycle), takes an
   exception or an interrupt, or is removed or abandoned. Its banks are then
   cleared, and its place in the queue is lost.
-* A waiting thread keeps its place when its replay is closed again or meets
-  a lock again. When its replay sends its requests, its banks become the
+* A waiting thread keeps its place and its banks when its replay is closed
+  again, and its place when it meets a lock again. When its replay sends its requests, its banks become the
   TCM banks of all its requests, so a replay that finds the bank free keeps
   it until the replay's lock-read is decided. A younger packet of a waiting thread that meets a
   lock adds its banks, and the thread then also waits while that packet is
@@ -958,8 +958,12 @@ bank is never delayed. ``eel_du`` reports only that the lock-read was closed,
 so a thread that joins by a closed lock-read waits on every bank that was
 closed to it, which may include banks of other waiting threads besides its
 own. It closes later first passes to those banks too, until its replay sends
-its requests. The closing is made in both modes. The rules below were each
-found necessary by the protocol model (``doc/models.rst``):
+its requests. The closing is made in both modes. Of the rules below, the
+first three were each found necessary by the protocol model
+(``doc/models.rst``). The model meets its bounds at two threads without the
+hold of dynamic mode or the rule after a write pass, which were kept and not
+tried off at three threads, and the exemption of the reserved thread is the
+architecture's:
 
 * A thread waits from the E2 of the access that met the lock, before its
   wake and its park. Counting it only from its wake lets a first pass that

@@ -94,11 +94,11 @@ sources where that document gives earlier ones.
 | Cells of `eel_ctl`: 8000 | 7487 | `make synth` |
 | Cells of the full core with the trace off: about 240000 | 279332, over | `make synth` |
 | Proofs at two threads and reduced register counts of the reservation bound, the scoreboard and commit atomicity (*Requirements*, Verification and sign-off) | 5 of 5 proofs pass on the current sources (two threads, eight registers in the register file), the fifth proving that the interrupt request flag of `eel_ctl`, on which the reservation bound's one left-out turn depends, is the valid bit of the next cycle's request. Each of the nine planted faults makes its proof fail | `make formal`, `formal/run.sh --faults` (`doc/formal.rst`) |
-| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (807 points), branches 99.9% (901 of 902; the saturation of a request age that only feeds the `IrqLatency` assertion), all 39 test-plan and 13 RTL cover points hit, on the current sources | `make coverage` (`doc/coverage.rst`) |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points (*Requirements*, Verification and sign-off) | lines 100.0% (814 points), branches 99.9% (909 of 910; the saturation of a request age that only feeds the `IrqLatency` assertion), all 42 test-plan and 13 RTL cover points hit, on the current sources | `make coverage` (`doc/coverage.rst`) |
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed and row 9 proved equivalent with eqy, none waived, on the current sources | `make mutants` (`doc/mutants.rst`) |
-| Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 43 of 43 runs give their expected result on the current sources (981 s with two jobs), the registered W decision, the reserved thread's interrupt entry, the entry holds of both modes, the memop hold of dynamic mode and the lock-read closed in E1 of interleaved mode included. Two of the runs set three threads and show that the memop starvation bound fails there (Known issues) | `make model` (`doc/models.rst`) |
+| Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 46 of 46 runs give their expected result on the current sources (5177 s with two jobs), the registered W decision, the reserved thread's interrupt entry, the entry holds of both modes and the queue of threads that wait for a bank with the lock-read closed in both modes included. The design runs meet the starvation bound and the queue bound at two and three threads, with and without a reserved thread; four threads did not finish in 30 minutes and are not in the list (`doc/models.rst`) | `make model` (`doc/models.rst`) |
 | Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | On the queue of waiting threads, 750 new programs of three and four threads (550 with their memops crowded onto one or two TCM banks), 6750 runs in both modes with control tests, overlapping AXI transfers and resets in mid-traffic, and the `lock_wait` bound in 3402 runs of programs without interrupts. Three runs failed: a store packet on two banks starved in interleaved mode behind a memop loop alternating between them, fixed since (the thread now waits on every bank of its packet; the program and `c_memop_queue_store_two_banks` pass), and two runs whose reset found no L2 access in flight, a limit of the crowded stimulus. No run differed from the ISS or hung. The campaigns on earlier sources are in `dv/tb/README.rst` | `make soak` with `SOAK_SHAPES` and `SOAK_CROWD=1`, seeds from 8500000 (`dv/tb/README.rst`) |
-| CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 43.2 minutes on the current sources from a fresh clone with an empty HOME, with four jobs on eight cores; 49 minutes on two cores on the sources before the last interrupt and debug changes | `.ci/run` |
+| CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 87 minutes (5212 s) on the current sources from a fresh clone with an empty HOME, with four jobs on eight cores while layout, synthesis and gate-level runs kept the machine's load at 8 to 15; 43.2 minutes on a quieter machine on the sources before the queue of waiting threads; 49 minutes on two cores on the sources before the last interrupt and debug changes. Not met (Known issues) | `.ci/run` |
 
 The four performance figures and the fairness report are those of the
 `RESULT` lines of `make test` in the last `.ci/run` on the current sources,
@@ -130,6 +130,14 @@ unit, which the layout item below does not meet.
   looks for traffic in flight to reset into, and stop with `reset at cycle
   ... without data_in_flight, l2_waiting, axi_in_flight`. The crowded
   stimulus was not changed, so that the recorded programs stay as run.
+- The protocol model has one packet per thread in flight, so it does not
+  cover a younger packet of a waiting thread. A younger memop first pass of
+  a waiting thread is closed only by the threads ahead of that thread, and
+  if the older packet then commits (its meeting was counted against a
+  lock-read that was itself retried), the younger one may lock the bank once
+  ahead of the threads behind it. This was found by reasoning, and no test
+  or assertion targets it. Four non-reserved threads are checked by the
+  top-level cases and the `eel_sched` unit testbench, not by the model.
 - The RTL is not formatted with Verible. `verible-verilog-format --verify`
   with its default options (no flags file is kept) would change 17 of the
   28 files of `rtl/`, about 1400 lines, most of them in `eel_core.sv`,
@@ -138,11 +146,13 @@ unit, which the layout item below does not meet.
   the sources as they stand.
 - CI takes longer than its aim. The requirements aim at half an hour for
   `.ci/run` once coverage, formal and mutants are part of it, and the last
-  run on the current sources took 43.2 minutes with four jobs on eight
-  cores (`.ci/run`). Most of the time goes to `make coverage` (1092 s),
-  which runs the unit suites and the whole top-level suite again on
-  instrumented builds, and to the top-level suite of `make test` (883 s,
-  905 results).
+  run on the current sources took 87 minutes with four jobs on eight cores
+  beside layout, synthesis and gate-level runs, and the run before the
+  queue cases were added 43.2 minutes on a quieter machine (`.ci/run`). Most
+  of the time goes to `make coverage` (2022 s in the last run), which runs
+  the unit suites and the whole top-level suite again on instrumented
+  builds, and to the top-level suite of `make test` (1725 s, 1049
+  results). The two-core time of the current suite was not measured.
 - `PC` can read with bits 1:0 set. `rte` and a loop back edge jump to ELR,
   SA0 or SA1 as written, while `jumpr` clears the two bits, so a thread whose
   ELR, SA0 or SA1 was written with them set and that is halted behind such a
@@ -165,7 +175,7 @@ unit, which the layout item below does not meet.
   port stayed busy for at most 3 cycles in a row, and the access was answered
   at least 13 cycles after the halted thread's last branch), and is driven only by the `eel_flow` unit testbench and
   checked by `DebugNotRemoved` and `DebugCommits` in every run.
-- Line coverage is 100% and branch coverage 901 of 902. The missed branch
+- Line coverage is 100% and branch coverage 909 of 910. The missed branch
   is the saturation of a request age that only the `IrqLatency` assertion
   reads, which no run reaches (`doc/coverage.rst`).
 - The fetch and decode fairness bound is stated in grants and checked by
@@ -292,11 +302,12 @@ runs, with the tools already installed. The whole of `.ci/run` on the
 sources before the last interrupt and debug changes (736 top-level results,
 12 of them known issues), from a fresh clone with an empty HOME and pinned to
 two cores with `taskset`, took 49 minutes beside layout runs on the other
-cores of the machine. On the current sources it passed in 43.2 minutes from
-a fresh clone with an empty HOME, with four jobs on eight cores: lint, the 8
-unit suites, 905 top-level results passed with none failed and none known
-(883 s), elab, 5 of 5 proofs, coverage of 807 of 807 lines and 901 of 902
-branches with all 52 cover points hit (1092 s), and 29 mutants killed with
-row 9 surviving as recorded equivalent (276 s). It has not been timed on two cores. The longest chain of `make
+cores of the machine. On the current sources it passed in 87 minutes from
+a fresh clone with an empty HOME, with four jobs on eight cores beside
+layout, synthesis and gate-level runs: lint, the 8 unit suites, 1049
+top-level results passed with none failed and none known (1725 s), elab, 5
+of 5 proofs, coverage of 814 of 814 lines and 909 of 910 branches with all 55
+cover points hit (2022 s), and 29 mutants killed with row 9 surviving as
+recorded equivalent (665 s). It has not been timed on two cores. The longest chain of `make
 test` and `make coverage` is the register file unit testbench, whose two
 configurations each build and then run 100,000 cycles one after the other.
