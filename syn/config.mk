@@ -82,8 +82,19 @@ EEL_LAYOUT_PINS_eel_fetch_issue = -min_distance 1 -min_distance_in_tracks
 EEL_LAYOUT_UTIL_eel_bypass = 25
 EEL_LAYOUT_PINS_eel_bypass = -min_distance 1 -min_distance_in_tracks
 
+# OpenSTA on more than one thread finds no path from some inputs of eel_bypass
+# to its outputs under the pass-through limits. On the global-route database
+# of one layout, one thread timed id_i[0] to value_o[13] at -1003.5 ps through
+# a chain of ten placement buffers, while two and four threads found no path
+# for that pair and gave -10.4 ps as the worst slack. The repair of such a
+# run never sees the path, so every stage of eel_bypass runs on one thread.
+EEL_LAYOUT_ONE_THREAD = eel_bypass
+
 ifeq ($(EEL_LAYOUT),1)
 export EEL_LAYOUT
+ifneq ($(filter $(EEL_TOP),$(EEL_LAYOUT_ONE_THREAD)),)
+override NUM_CORES := 1
+endif
 EEL_PARAMS := $(EEL_LAYOUT_PARAMS_$(EEL_TOP))
 export PLACE_PINS_ARGS = $(EEL_LAYOUT_PINS_$(EEL_TOP))
 
