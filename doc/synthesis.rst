@@ -962,7 +962,29 @@ paths per corner and check. A unit fails when:
 * slew, capacitance or fanout limits are violated,
 * setup or hold slack is negative at either corner,
 * the worst setup or hold slack of the corner run differs from the final
-  report by more than 1 ps.
+  report by more than 1 ps,
+* the corner run did not time on exactly one thread,
+* a library read for WC is not an SS library, or one read for BC is not an
+  FF library,
+* the timed database holds a clock other than the one of
+  ``syn/constraint.sdc``, or that clock has another period or source port,
+* an input or output other than ``clk_i`` lacks a minimum or a maximum delay
+  against that clock, on either edge,
+* ``check_setup`` reports anything, such as an unconstrained endpoint, an
+  unclocked flop, a combinational loop or a port without a delay,
+* a driver has no parasitics from ``6_final.spef``, other than an input port
+  that drives no cell,
+* the flow's copy of the constraints (``1_2_yosys.sdc``) differs from
+  ``syn/constraint.sdc``.
+
+The clock is taken from the ``create_clock`` line of ``syn/constraint.sdc`` and
+the variable that it names, and the report fails when either cannot be read.
+The port delays are checked on the constraints that the corner run writes
+back from the loaded database with ``write_sdc``, because OpenSTA returns no
+port delay to Tcl. A check that prints no result fails the unit like a failed
+check. On ``eel_bypass`` the checks add about 1 s to a corner run of about
+20 s, and on the clock tree database of ``eel_regfile`` about 1.3 s, because
+``check_setup`` reuses the arrival times that the corner timing needs anyway.
 
 The corner timing runs on one thread because with one thread per core it
 missed pass-through paths of ``eel_bypass``. On the same ``6_final.odb``,
@@ -970,7 +992,13 @@ missed pass-through paths of ``eel_bypass``. On the same ``6_final.odb``,
 ``w_i[244]`` to ``value_o[28]`` and gave +75.2 ps of setup at WC and +85.8 ps
 of hold at BC, where one thread gives +8.4 ps on that pair and +38.7 ps of hold,
 as the flow's final report does. The units laid out before this change were
-timed again with the one-thread report.
+timed again with the one-thread report. The report checks the thread count
+that OpenSTA reports in the corner run, because a platform or user script
+that sets it again would bring the fault back unseen.
+
+``make pnr PNR_UNITS=...`` checks only the units it is given. When units of
+``syn/config.mk`` are left out, the last line of the report names them in
+place of the sign-off line.
 
 A run stopped after ``synth`` or ``floorplan`` always fails the report,
 because it is neither routed nor timed. After ``floorplan`` the report also

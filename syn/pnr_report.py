@@ -13,6 +13,9 @@ PLATFORM = "asap7"
 VARIANT = "base"
 CORNERS = ("WC", "BC")
 
+# the process corner of the libraries of each timing corner, slow and fast
+CORNER_PROCESS = {"WC": "SS", "BC": "FF"}
+
 # the logs of every stage of the flow, in order
 STAGE_LOGS = [
     "1_2_yosys.log", "2_1_floorplan.log", "2_2_floorplan_macro.log", "2_3_floorplan_tapcell.log",
@@ -73,13 +76,150 @@ foreach corner $::env(CORNERS) {
 }
 """
 
+# Constraint checks of the loaded database. OpenSTA has no command that
+# returns the delays of a port, so they are read back from write_sdc. A port
+# needs a minimum and a maximum delay on both edges against stated_clock,
+# which is set at the top of the script.
+CHECK_TCL = r"""
+puts "timing_threads [sta::thread_count]"
+
+# clocks
+foreach clock [all_clocks] {
+  set sources {}
+  foreach source [get_property $clock sources] {
+    lappend sources [get_full_name $source]
+  }
+  puts "timed_clock [get_property $clock name] [get_property $clock period] [join $sources ,]"
+}
+
+# port delays
+set channel [file tempfile sdc_file]
+close $channel
+write_sdc -no_timestamp $sdc_file
+set channel [open $sdc_file]
+set sdc_lines [split [read $channel] "\n"]
+close $channel
+file delete $sdc_file
+foreach line $sdc_lines {
+  if {![regexp {^set_(input|output)_delay \S+ -clock \[get_clocks \{([^\}]*)\}\](.*) \[get_ports \{(.*)\}\]$} \
+          $line -> direction clock options names]} {
+    continue
+  }
+  if {$clock ne $stated_clock} {
+    continue
+  }
+  set bounds {}
+  foreach bound {min max} {
+    if {[regexp " -${bound}( |\$)" $options]} {
+      lappend bounds $bound
+    }
+  }
+  if {$bounds eq ""} {
+    set bounds {min max}
+  }
+  set edges {}
+  foreach edge {rise fall} {
+    if {[regexp " -${edge}( |\$)" $options]} {
+      lappend edges $edge
+    }
+  }
+  if {$edges eq ""} {
+    set edges {rise fall}
+  }
+  foreach name $names {
+    foreach bound $bounds {
+      foreach edge $edges {
+        set port_delay($direction,$name,$bound,$edge) 1
+      }
+    }
+  }
+}
+set ports 0
+set lacking 0
+foreach {direction port_list} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  foreach port $port_list {
+    incr ports
+    set name [get_full_name $port]
+    set missing {}
+    foreach bound {min max} {
+      foreach edge {rise fall} {
+        if {![info exists port_delay($direction,$name,$bound,$edge)] && [lsearch $missing $bound] < 0} {
+          lappend missing $bound
+        }
+      }
+    }
+    if {[llength $missing]} {
+      if {$lacking < 5} {
+        puts "port_missing $direction $name [join $missing ,]"
+      }
+      incr lacking
+    }
+  }
+}
+puts "port_delays $ports $lacking"
+
+# unconstrained endpoints, unclocked flops, loops
+sta::redirect_string_begin
+set failed [catch {check_setup -verbose} clean]
+set report [sta::redirect_string_end]
+if {$failed} {
+  error $clean
+}
+set listed 0
+foreach line [split [string trimright $report] "\n"] {
+  if {![string match " *" $line]} {
+    set listed 0
+  } elseif {[incr listed] > 5} {
+    continue
+  }
+  puts "setup_check_line $line"
+}
+puts "setup_check $clean"
+"""
+
+# Input ports that drive no cell have no parasitics and are left out. Any
+# other driver without parasitics is timed with no wire at all.
+ANNOTATION_TCL = r"""
+sta::redirect_string_begin
+report_parasitic_annotation -report_unannotated
+set report [sta::redirect_string_end]
+set block [ord::get_db_block]
+set sections 0
+set partial ""
+set listed 0
+set missing 0
+set floating 0
+foreach line [split $report "\n"] {
+  if {[regexp {^Found (\d+) (partially )?unannotated drivers} $line -> count partial]} {
+    incr sections
+    incr listed $count
+    continue
+  }
+  set name [string trim $line]
+  if {$name eq ""} {
+    continue
+  }
+  set term [$block findBTerm $name]
+  if {$partial eq "" && $term ne "NULL" && [$term getIoType] eq "INPUT"
+      && ([$term getNet] eq "NULL" || [llength [[$term getNet] getITerms]] == 0)} {
+    incr floating
+    continue
+  }
+  if {$missing < 5} {
+    puts "annotation_missing $name"
+  }
+  incr missing
+}
+puts "annotation $sections $listed $floating $missing"
+"""
+
 CORNER_TCL = """\
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 puts "routed [design_is_routed]"
-""" + CORNER_LOOP
+""" + CHECK_TCL + ANNOTATION_TCL + CORNER_LOOP
 
 # The same after global routing (make pnr PNR_STAGE=grt), with the
 # parasitics of the global routes. No net is routed yet.
@@ -89,7 +229,7 @@ load_design 5_1_grt.odb 5_1_grt.sdc
 set_propagated_clock [all_clocks]
 estimate_parasitics -global_routing
 puts "routed 0"
-""" + CORNER_LOOP
+""" + CHECK_TCL + CORNER_LOOP
 
 
 class ReportError(Exception):
@@ -143,9 +283,25 @@ def route_figures(logs, reports):
     return max(int(counts[-1]), int(metrics[key]), markers)
 
 
+def stated_clock():
+    """The name, period and port of the one clock of syn/constraint.sdc."""
+    text = (ROOT / "syn" / "constraint.sdc").read_text()
+    clocks = re.findall(r"^create_clock -name (\S+) -period (\S+) \[get_ports (\S+)\]$", text, re.M)
+    if len(clocks) != 1:
+        raise ReportError("syn/constraint.sdc has no single create_clock line of the expected form")
+    name, period, port = clocks[0]
+    if period.startswith("$"):
+        values = re.findall(rf"^set {re.escape(period[1:])} ([\d.]+)$", text, re.M)
+        if len(values) != 1:
+            raise ReportError(f"syn/constraint.sdc does not set {period[1:]} exactly once")
+        period = values[0]
+    return name, float(period), port
+
+
 def corner_figures(args, unit, work, build, tcl=CORNER_TCL):
+    clock = stated_clock()
     script = build / f"{unit}_corners.tcl"
-    script.write_text(tcl)
+    script.write_text(f"set stated_clock {{{clock[0]}}}\n" + tcl)
     # The corner run is kept to one thread. At the flow's default of one
     # thread per core it missed pass-through paths of eel_bypass and gave
     # +75.2 ps of setup and +85.8 ps of hold, where one thread and the flow's
@@ -162,8 +318,35 @@ def corner_figures(args, unit, work, build, tcl=CORNER_TCL):
     if not routed:
         raise ReportError("the routing check did not run")
     figures["routed"] = routed[-1] == "1"
+    figures["clock"] = clock
     figures["paths"] = []
+    figures["clocks"] = []
+    figures["ports_missing"] = []
+    figures["setup_check_lines"] = []
+    figures["annotation_missing"] = []
+    figures["libraries"] = {corner: [] for corner in CORNERS}
     for line in result.stdout.splitlines():
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "read_liberty" and len(fields) == 4 and fields[1] == "-corner":
+            figures["libraries"].setdefault(fields[2], []).append(fields[3])
+        elif fields[0] == "timing_threads" and len(fields) == 2:
+            figures["threads"] = int(fields[1])
+        elif fields[0] == "timed_clock" and len(fields) in (3, 4):
+            figures["clocks"].append((fields[1], float(fields[2]), fields[3].split(",") if len(fields) == 4 else []))
+        elif fields[0] == "port_missing" and len(fields) == 4:
+            figures["ports_missing"].append((fields[1], fields[2], fields[3].split(",")))
+        elif fields[0] == "port_delays" and len(fields) == 3:
+            figures["port_delays"] = (int(fields[1]), int(fields[2]))
+        elif fields[0] == "setup_check_line":
+            figures["setup_check_lines"].append(line[len("setup_check_line "):])
+        elif fields[0] == "setup_check" and len(fields) == 2:
+            figures["setup_check"] = fields[1] == "1"
+        elif fields[0] == "annotation_missing" and len(fields) == 2:
+            figures["annotation_missing"].append(fields[1])
+        elif fields[0] == "annotation" and len(fields) == 5:
+            figures["annotation"] = tuple(int(field) for field in fields[1:])
         if line.startswith("path "):
             fields = line.split()
             if len(fields) != 6:
@@ -181,7 +364,91 @@ def corner_figures(args, unit, work, build, tcl=CORNER_TCL):
         for delay in ("max", "min"):
             if (corner, delay) not in figures:
                 raise ReportError(f"no {delay} timing at corner {corner}")
+    for key, check in (("threads", "thread count"), ("port_delays", "port delay check"),
+                       ("setup_check", "setup check")):
+        if key not in figures:
+            raise ReportError(f"the {check} of the corner timing did not run")
+    if tcl is CORNER_TCL:
+        if "annotation" not in figures:
+            raise ReportError("the parasitic annotation check did not run")
+        sections, listed, floating, missing = figures["annotation"]
+        if sections != 2 or listed != floating + missing:
+            raise ReportError(f"unparsed parasitic annotation report: {sections} sections, "
+                              f"{listed} drivers listed, {floating + missing} read")
     return figures
+
+
+def constraint_problems(corners):
+    """Checks of the timed database beside its slack."""
+    problems = []
+    name, period, port = corners["clock"]
+    if corners["threads"] != 1:
+        problems.append(f"the corner timing ran on {corners['threads']} threads, not one")
+
+    # libraries of each corner
+    for corner in CORNERS:
+        files = corners["libraries"].get(corner, [])
+        process = CORNER_PROCESS[corner]
+        if not files:
+            problems.append(f"no library read at corner {corner}")
+        others = [Path(file).name for file in files if f"_{process}_" not in Path(file).name]
+        if others:
+            problems.append(f"{len(others)} libraries of corner {corner} are not {process} libraries "
+                            f"({', '.join(others[:2])}{', ...' if len(others) > 2 else ''})")
+
+    # the stated clock
+    names = [clock[0] for clock in corners["clocks"]]
+    if names != [name]:
+        problems.append(f"clocks {', '.join(names) or 'none'} in the timed database, where "
+                        f"syn/constraint.sdc has {name} alone")
+    for clock_name, clock_period, sources in corners["clocks"]:
+        if clock_name == name and not math.isclose(clock_period, period, abs_tol=0.001):
+            problems.append(f"clock {name} has a period of {clock_period:g} ps, not {period:g} ps")
+        if clock_name == name and sources != [port]:
+            problems.append(f"clock {name} is on {', '.join(sources) or 'nothing'}, not {port}")
+
+    # port delays
+    ports, lacking = corners["port_delays"]
+    if not ports:
+        problems.append("no port to check the delays of")
+    if lacking:
+        problems.append(f"{lacking} of {ports} ports lack a minimum or maximum delay against clock {name}")
+    for direction, port_name, bounds in corners["ports_missing"]:
+        problems.append(f"{direction} {port_name} has no {' and no '.join(bounds)} delay")
+
+    # setup check, each message with the first of its objects
+    messages = []
+    for line in corners["setup_check_lines"]:
+        if not line.startswith(" "):
+            messages.append((line.strip(), []))
+        elif messages:
+            messages[-1][1].append(line.strip())
+        else:
+            raise ReportError(f"unparsed setup check line: {line}")
+    for message, objects in messages:
+        listed = ", ".join(objects[:3]) + (", ..." if len(objects) > 3 else "")
+        problems.append(f"setup check: {message}" + (f" ({listed})" if objects else ""))
+    if not corners["setup_check"] and not messages:
+        problems.append("the setup check failed without a message")
+
+    # parasitics
+    if "annotation" in corners:
+        _, _, floating, missing = corners["annotation"]
+        if missing:
+            problems.append(f"{missing} drivers have no parasitics from 6_final.spef")
+        for driver in corners["annotation_missing"]:
+            problems.append(f"no parasitics on {driver}")
+    return problems
+
+
+def check_constraint_copy(results):
+    """The flow copies SDC_FILE at synthesis, and the copy must be syn/constraint.sdc."""
+    copy = results / "1_2_yosys.sdc"
+    if not copy.is_file():
+        raise ReportError("1_2_yosys.sdc is missing")
+    if copy.read_bytes() != (ROOT / "syn" / "constraint.sdc").read_bytes():
+        return ["the layout's constraints (1_2_yosys.sdc) differ from syn/constraint.sdc"]
+    return []
 
 
 def check_stages(logs, last):
@@ -290,6 +557,7 @@ def grt_report(args, unit):
         raise ReportError("5_1_grt.json has no cell count or area")
     corners = corner_figures(args, unit, work, args.build.resolve(), GRT_TCL)
     rows, problems = corner_rows(unit, cells, area, corners, "-", "grt")
+    problems += check_constraint_copy(results) + constraint_problems(corners)
     return rows, ["global route only: no net is routed and no router DRC check has run"] + problems
 
 
@@ -338,6 +606,7 @@ def unit_report(args, unit):
             problems.append(f"{int(finish[name])} {name.replace('_', ' ')[:-6]}s")
     rows, slack_problems = corner_rows(unit, cells, area, corners, drc, "no" if opens else "yes")
     problems += slack_problems
+    problems += check_constraint_copy(results) + constraint_problems(corners)
     worst = min(corners[(corner, "max")][0] for corner in CORNERS)
     if not math.isclose(worst, finish["report_worst_slack"], abs_tol=1.0):
         problems.append(f"corner timing {worst:.1f} ps disagrees with 6_finish.rpt "
@@ -353,6 +622,12 @@ def config_pins():
     """The pin placement options of each unit in syn/config.mk."""
     text = (ROOT / "syn" / "config.mk").read_text()
     return dict(re.findall(r"^EEL_LAYOUT_PINS_(\w+) = (.*)$", text, re.M))
+
+
+def layout_units():
+    """The units that syn/config.mk gives a layout size."""
+    text = (ROOT / "syn" / "config.mk").read_text()
+    return re.findall(r"^EEL_LAYOUT_PARAMS_(\w+) =", text, re.M)
 
 
 def main():
@@ -389,6 +664,10 @@ def main():
     if failed:
         print(f"pnr: FAIL {' '.join(failed)}")
         sys.exit(1)
+    unchecked = [unit for unit in layout_units() if unit not in args.units]
+    if unchecked:
+        print(f"pnr: {' '.join(args.units)} pass, but {' '.join(unchecked)} were not checked")
+        return
     print("pnr: every unit is routed and meets timing at both corners")
 
 
