@@ -978,7 +978,8 @@ paths per corner and check. A unit fails when:
   ``syn/constraint.sdc``.
 
 The clock is taken from the ``create_clock`` line of ``syn/constraint.sdc`` and
-the variable that it names, and the report fails when either cannot be read.
+the variable that it names, and the report fails when either cannot be read or
+the period is not the 2500 ps (400 MHz) of the requirements.
 The port delays are checked on the constraints that the corner run writes
 back from the loaded database with ``write_sdc``, because OpenSTA returns no
 port delay to Tcl. A check that prints no result fails the unit like a failed

@@ -13,6 +13,9 @@ PLATFORM = "asap7"
 VARIANT = "base"
 CORNERS = ("WC", "BC")
 
+# 400 MHz, the clock of the requirements (Performance)
+REQUIRED_PERIOD = 2500.0
+
 # the process corner of the libraries of each timing corner, slow and fast
 CORNER_PROCESS = {"WC": "SS", "BC": "FF"}
 
@@ -295,6 +298,9 @@ def stated_clock():
         if len(values) != 1:
             raise ReportError(f"syn/constraint.sdc does not set {period[1:]} exactly once")
         period = values[0]
+    if not math.isclose(float(period), REQUIRED_PERIOD, abs_tol=0.001):
+        raise ReportError(f"syn/constraint.sdc sets a period of {float(period):g} ps, not the "
+                          f"required {REQUIRED_PERIOD:g} ps")
     return name, float(period), port
 
 
