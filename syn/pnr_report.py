@@ -13,7 +13,7 @@ PLATFORM = "asap7"
 VARIANT = "base"
 CORNERS = ("WC", "BC")
 
-# 400 MHz, the clock of the requirements (Performance)
+# the core clock of 400 MHz that the requirements state
 REQUIRED_PERIOD = 2500.0
 
 # the process corner of the libraries of each timing corner, slow and fast
