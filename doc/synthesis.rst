@@ -992,10 +992,22 @@ missed pass-through paths of ``eel_bypass``. On the same ``6_final.odb``,
 ``6_final.spef`` and written ``6_final.sdc`` it found no path from
 ``w_i[244]`` to ``value_o[28]`` and gave +75.2 ps of setup at WC and +85.8 ps
 of hold at BC, where one thread gives +8.4 ps on that pair and +38.7 ps of hold,
-as the flow's final report does. The units laid out before this change were
-timed again with the one-thread report. The report checks the thread count
+as the flow's final report does. The report checks the thread count
 that OpenSTA reports in the corner run, because a platform or user script
 that sets it again would bring the fault back unseen.
+
+The same fault hides failing paths from the flow's own repair, so
+``eel_bypass`` is laid out on one thread in every stage (``syn/config.mk``
+sets ``NUM_CORES`` to 1 for it, whatever ``PNR_CORES`` gives). On the global
+route database of a two-thread layout, one thread timed ``id_i[0]`` to
+``value_o[13]`` at -1003.5 ps at WC, through a chain of ten buffers that
+placement had put on the id net, while two and four threads found no path for
+that pair and gave -10.4 ps as the worst slack. That layout passed the flow
+with +2.0 ps of setup in ``6_finish.rpt`` and failed the corner run with
+-952.6 ps on the same pair. Laid out on one thread, the repair after global
+routing saw the paths and the unit passes (Results). The other units have no
+such difference between the flow's final report and the one-thread corner
+run, and keep ``PNR_CORES`` threads.
 
 ``make pnr PNR_UNITS=...`` checks only the units it is given. When units of
 ``syn/config.mk`` are left out, the last line of the report names them in
