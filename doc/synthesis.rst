@@ -973,7 +973,8 @@ paths per corner and check. A unit fails when:
 * ``check_setup`` reports anything, such as an unconstrained endpoint, an
   unclocked flop, a combinational loop or a port without a delay,
 * a driver has no parasitics from ``6_final.spef``, other than an input port
-  that drives no cell,
+  or a cell output that drives nothing (such as the dummy loads that the clock
+  tree adds),
 * the flow's copy of the constraints (``1_2_yosys.sdc``) differs from
   ``syn/constraint.sdc``.
 

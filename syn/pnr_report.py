@@ -180,8 +180,8 @@ foreach line [split [string trimright $report] "\n"] {
 puts "setup_check $clean"
 """
 
-# Input ports that drive no cell have no parasitics and are left out. Any
-# other driver without parasitics is timed with no wire at all.
+# Input ports and cell outputs that drive nothing have no parasitics and are
+# left out. Any other driver without parasitics is timed with no wire at all.
 ANNOTATION_TCL = r"""
 sta::redirect_string_begin
 report_parasitic_annotation -report_unannotated
@@ -205,6 +205,14 @@ foreach line [split $report "\n"] {
   set term [$block findBTerm $name]
   if {$partial eq "" && $term ne "NULL" && [$term getIoType] eq "INPUT"
       && ([$term getNet] eq "NULL" || [llength [[$term getNet] getITerms]] == 0)} {
+    incr floating
+    continue
+  }
+
+  # the dummy loads of the clock tree drive nothing
+  set pin [$block findITerm $name]
+  if {$partial eq "" && $pin ne "NULL" && ([$pin getNet] eq "NULL"
+      || ([llength [[$pin getNet] getITerms]] == 1 && [llength [[$pin getNet] getBTerms]] == 0))} {
     incr floating
     continue
   }
