@@ -60,13 +60,21 @@ EEL_LAYOUT_PARAMS_eel_bypass = NUM_GPRS 32 NUM_LANES 6 NUM_PAIRS 4 FIXED_MASK 0 
 EEL_LAYOUT_UTIL_eel_sched = 20
 EEL_LAYOUT_PINS_eel_flow = -min_distance 1 -min_distance_in_tracks
 EEL_LAYOUT_PINS_eel_fetch = -min_distance 1 -min_distance_in_tracks
-EEL_LAYOUT_PINS_eel_regfile = -min_distance 1 -min_distance_in_tracks
 
 # The register file's detailed routing still had 15376 violations after three
 # passes at 50% utilization and a placement density of 0.60, so its cells are
 # spread over a larger die to lower the routing demand per area.
 EEL_LAYOUT_UTIL_eel_regfile = 35
 EEL_LAYOUT_DENSITY_eel_regfile = 0.50
+
+# The edge of the register file's die for 35% utilization holds its 3326 port
+# bits at the default spacing of two tracks. At 35% utilization its final
+# report still had 24 slew violations and lost 58 ps of setup slack between
+# global routing and the extracted parasitics, so its repair overfixes slew and
+# capacitance by 20% and aims 60 ps past zero for setup.
+EEL_LAYOUT_SLEW_MARGIN_eel_regfile = 20
+EEL_LAYOUT_CAP_MARGIN_eel_regfile = 20
+EEL_LAYOUT_SETUP_MARGIN_eel_regfile = 60
 
 # eel_fetch_issue has 2946 ports on 511 um2 of cells. The edge of a die for
 # 50% utilization has about 2840 tracks, too few even one track apart, so its
@@ -89,8 +97,14 @@ export PLACE_PINS_ARGS = $(EEL_LAYOUT_PINS_$(EEL_TOP))
 
 # Timing repair aims 20 ps past zero, because detailed routing and the
 # extracted parasitics take some slack back after the last repair.
-export SETUP_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = $(or $(EEL_LAYOUT_SETUP_MARGIN_$(EEL_TOP)),20)
 export HOLD_SLACK_MARGIN = 20
+ifneq ($(EEL_LAYOUT_SLEW_MARGIN_$(EEL_TOP)),)
+export SLEW_MARGIN = $(EEL_LAYOUT_SLEW_MARGIN_$(EEL_TOP))
+endif
+ifneq ($(EEL_LAYOUT_CAP_MARGIN_$(EEL_TOP)),)
+export CAP_MARGIN = $(EEL_LAYOUT_CAP_MARGIN_$(EEL_TOP))
+endif
 
 # the skew estimate of the clock uncertainty ends with clock tree synthesis
 export POST_CTS_TCL = $(EEL_ROOT)/syn/post_cts.tcl
