@@ -825,8 +825,8 @@ The floorplan is sized for 50% utilization and placement aims at a density of
 0.60. ``eel_sched`` is sized for 20% utilization. That was set when it had
 2809 ports, more than the edge of a die for 50% utilization holds at the
 default spacing of two tracks, and is kept for its 1060 ports on 460 um2 of
-cells. ``eel_flow``, ``eel_fetch`` and ``eel_regfile`` place their pins
-one track apart instead. ``eel_fetch_issue`` has 2946 ports on 511 um2 of
+cells. ``eel_flow`` and ``eel_fetch`` place their pins one track apart
+instead. ``eel_fetch_issue`` has 2946 ports on 511 um2 of
 cells. The edge of a die for 50% utilization has about 2840 tracks on M4 and
 M5, too few even one track apart, so its pins are placed one track apart on a
 die for 25% utilization, whose edge has 3935 tracks. ``eel_bypass`` has 2491
@@ -834,9 +834,19 @@ ports on 333 um2 of cells, more than the 2330 tracks of a die for 50%
 utilization, and its pins are placed one track apart on a die for 25%
 utilization as well, whose edge has 3210 tracks. Both corners are defined
 (``CORNERS`` = WC BC, the SS and FF libraries), and the flow repairs setup
-and hold against both, aiming 20 ps past zero (``SETUP_SLACK_MARGIN`` and ``HOLD_SLACK_MARGIN``) because
-detailed routing and the extracted parasitics take some slack back after the
-last repair. The ports take the unit budgets of ``syn/budgets.tcl``, and
+and hold against both, aiming 20 ps past zero (``SETUP_SLACK_MARGIN`` and
+``HOLD_SLACK_MARGIN``) because detailed routing and the extracted parasitics
+take some slack back after the last repair.
+
+``eel_regfile`` is placed on a die for 35% utilization at a density of 0.50.
+At 50% and 0.60 its detailed routing still had 15376 violations after three
+passes. The edge of the 35% die (145.9 um square, about 12150 tracks) holds
+its 3326 port bits at the default spacing of two tracks. A layout with pins
+one track apart and the common repair ended with 2 router violations, 24 slew
+violations and -17.0 ps of setup at WC from ``xu_w_i[116]``, the late W lane
+enable of X0, to ``opnd_o[69]``. Its setup repair therefore aims 60 ps past
+zero, and its buffering leaves 20% of the slew and capacitance limits spare
+(``SLEW_MARGIN`` and ``CAP_MARGIN``). The ports take the unit budgets of ``syn/budgets.tcl``, and
 reset is timed, so recovery and removal are checked once the reset net has
 been buffered in placement. The flow copies the constraints only when it
 synthesizes a unit, so ``syn/config.mk`` makes a newer budget table start the
@@ -1172,21 +1182,18 @@ The worst setup path of ``eel_bypass`` is the pass-through limit from
 ``w_i[244]`` to ``value_o[28]``, whose 2523 ps are the written limit of
 2493 ps moved by 30 ps after the clock tree.
 
-``eel_regfile`` at two threads and 16 registers has still not finished a
-layout. Its second layout, at 35% utilization and a placement density of
-0.50 (``syn/config.mk``) against the first one's 50% and 0.60, had 70.7k
-cells after placement and +41.4 ps of setup at WC after global routing. It
-was stopped in the first pass of detailed routing, 20% through it after
-22 minutes, at 12 GB and growing, when the machine ran short of memory
-beside three other layouts and the simulations, and because the pass alone
-would have taken about two hours. No violation count of a finished pass was
-reached, so it is not known whether the lower density helps the router.
-
-``eel_regfile`` had two attempts and no third was made, so its miss stands
-with the second attempt's figure, +41.4 ps of setup at WC after global
-routing. ``eel_fetch`` is laid out at the layout-only size of one thread
-(``doc/interface.rst``), and the S select and R register that it holds at
-that size are the four-thread ones of ``eel_fetch_issue``.
+``eel_regfile`` at two threads and 16 registers passes with the settings of
+Layout above, laid out on four threads (``PNR_CORES=4``). Global routing left
++62.8 ps of setup at WC after the repair, and the final report with extracted
+parasitics +9.5 ps, so detailed routing took back about 53 ps. Detailed
+routing went from 43299 violations after its first pass to none, in
+2 hours 58 minutes of the run's 3 hours 40 minutes and at up to 22.2 GB, with
+no other layout beside it for most of that time. A run on the default two
+threads has not been made, and since the repair times with OpenSTA on as many
+threads, its result may differ. The earlier attempts at this size
+are under Earlier layouts. ``eel_fetch`` is laid out at the layout-only size
+of one thread (``doc/interface.rst``), and the S select and R register that it
+holds at that size are the four-thread ones of ``eel_fetch_issue``.
 
 The layouts ran two to four at a time with one or two threads each, on a
 machine shared with simulations and ``make synth``. ``eel_du`` took 51 minutes
@@ -1342,6 +1349,11 @@ layout of ``eel_regfile`` at 50% utilization reached detailed routing after
 32 minutes with +48.9 ps of setup and +19.2 ps of hold after global routing
 at WC, and its first three passes left 48541, 16312 and 15376 violations at
 up to 18.7 GB, when it was stopped in its fourth pass after three hours.
+The second, at 35% and 0.50, had +41.4 ps of setup at WC after global
+routing and was stopped in its first pass of detailed routing for memory,
+beside other runs. The third, at 35% and 0.50 with its pins one track apart
+and the common repair margins, finished with 2 router violations, 24 slew
+violations and -17.0 ps of setup at WC on three endpoints.
 
 Earlier layouts, made before the S select and the R packet register moved into
 ``eel_fetch``, before the clock uncertainty and before the per-path budgets,

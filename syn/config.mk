@@ -68,10 +68,10 @@ EEL_LAYOUT_UTIL_eel_regfile = 35
 EEL_LAYOUT_DENSITY_eel_regfile = 0.50
 
 # The edge of the register file's die for 35% utilization holds its 3326 port
-# bits at the default spacing of two tracks. At 35% utilization its final
-# report still had 24 slew violations and lost 58 ps of setup slack between
-# global routing and the extracted parasitics, so its repair overfixes slew and
-# capacitance by 20% and aims 60 ps past zero for setup.
+# bits at the default spacing of two tracks. With the common repair a layout
+# at 35% ended with 24 slew violations and -17.0 ps of setup at WC, so its
+# repair overfixes slew and capacitance by 20% and aims 60 ps past zero for
+# setup, which leaves room for the slack that detailed routing takes back.
 EEL_LAYOUT_SLEW_MARGIN_eel_regfile = 20
 EEL_LAYOUT_CAP_MARGIN_eel_regfile = 20
 EEL_LAYOUT_SETUP_MARGIN_eel_regfile = 60
