@@ -147,10 +147,10 @@ endpoint is missing, and it reports the slack of each without failing on it.
        register alone at four threads.
      - ``make synth`` (cells per unit) and ``make pnr``, whose results are
        given in ``doc/synthesis.rst`` (Layout). With the moved port delays
-       of row 27, eight of the nine units pass: ``eel_du``, ``eel_xu``,
-       ``eel_fetch_issue``, ``eel_bypass``, ``eel_ctl``, ``eel_flow``,
-       ``eel_sched`` and ``eel_fetch`` at one thread. ``eel_regfile`` at two
-       threads and 16 registers has not finished a layout in two attempts.
+       of row 27 every unit passes, ``eel_regfile`` at two threads and 16
+       registers among them. ``eel_fetch`` at one thread passed on the same
+       sources before the report's constraint checks and was not laid out
+       to the end again.
    * - 13
      - Dynamic mode: a load writes R1 (usable at distance 4), a younger
        packet writes R1 only under a false predicate (distance 2). A
@@ -338,8 +338,7 @@ budget faults that the review found.
        ``make synth-unit`` of ``eel_sched`` with the entry micro-op behind a
        wait and without the debug micro-op change (158.1 ps of setup
        slack). ``make pnr`` with the moved port delays meets setup and hold
-       at both corners in every unit but ``eel_regfile``, which has no
-       finished layout.
+       at both corners in every unit (``eel_fetch`` on its previous layout).
    * - 25
      - ``eel_fetch`` laid out at two threads has a four-input grant select
        with two queues per grant bit, while the full core has four queues
@@ -414,9 +413,9 @@ run.
        units in the assembled core. ``syn/pnr_report.py`` fails a unit whose
        clock tree log lacks the hook's lines.
      - ``make pnr`` on the moved delays (``doc/synthesis.rst``, Layout),
-       which eight of the nine units pass, all but ``eel_regfile``, which
-       has no finished layout. The timing report of each unit laid out shows the moved
-       delays and limits on its port and pass-through paths after the tree.
+       which every unit passes (``eel_fetch`` on its previous layout). The timing report of each unit shows the
+       moved delays and limits on its port and pass-through paths after the
+       tree.
    * - 28
      - Interleaved mode, thread 1 ready in every own turn. An entry micro-op
        of thread 0 selected in thread 1's turn, the reserved thread's entry

@@ -1040,20 +1040,20 @@ Results
 
 Each unit of the table below was laid out with the budget table of
 ``syn/budgets.tcl`` and the port delays and pass-through limits moved by
-``syn/post_cts.tcl`` after the clock tree, on its own with ``EEL_LAYOUT=1``
-and the flow command of ``make pnr``, and checked with ``syn/pnr_report.py``.
-``eel_du`` and ``eel_sched`` were laid out on the current sources,
-``eel_sched`` with the table written again without the limits that name no
-path (Synthesis, Results). The other
-units were laid out on earlier sources whose files of that unit are the same
-as now, apart from a comment in ``eel_ctl``. The package has since gained the
-bank mask type, which these units do not use, and their budgets have not
-changed, because ``syn/budget.py`` kept every delay and limit of a port whose
-constant state did not change and added those of the new ports only. The table gives the final report with extracted
-parasitics at each corner. A unit passes when every net is routed, the
-detailed router leaves no DRC violation, no slew, capacitance or fanout limit
-is violated, setup and hold slack are not negative at WC and BC, and the
-corner timing agrees with the flow's final report.
+``syn/post_cts.tcl`` after the clock tree, on its own with ``EEL_LAYOUT=1``.
+Every unit but ``eel_fetch`` was laid out on the current sources and
+settings, each from its own synthesis, with ``make pnr PNR_UNITS=...`` or, for ``eel_du``,
+``eel_ctl`` and ``eel_fetch_issue``, its flow command on one thread. Two to
+seven ran at a time. ``eel_regfile`` ran on four threads, ``eel_bypass`` on
+one as ``syn/config.mk`` sets, and the others on the default two. Every unit
+was then checked with ``syn/pnr_report.py``, which passes each of them on the
+rules under Layout above. The table gives the final report with extracted
+parasitics at each corner. The run of ``eel_fetch`` on these sources was
+still in detailed routing when the table was written (12660 violations after
+the first pass), so its rows are those of its previous layout, on the same
+sources, settings and budgets, checked without the report's constraint
+checks. Its global-route database of the current run passes those checks
+(``make pnr PNR_STAGE=grt`` report, +21.9 ps of setup at WC).
 
 .. list-table::
    :header-rows: 1
@@ -1065,6 +1065,20 @@ corner timing agrees with the flow's final report.
      - Setup slack (ps)
      - Hold slack (ps)
      - Result
+   * - ``eel_regfile`` (two threads, 16 registers)
+     - WC
+     - 73313
+     - 7752.8
+     - +9.5
+     - +31.0
+     - Pass
+   * - ``eel_regfile`` (two threads, 16 registers)
+     - BC
+     - 73313
+     - 7752.8
+     - +386.2
+     - +7.8
+     - Pass
    * - ``eel_du``
      - WC
      - 9265
@@ -1228,6 +1242,20 @@ so.
      - Setup slack (ps)
      - Hold slack (ps)
      - Result
+   * - ``eel_regfile`` (two threads, 16 registers)
+     - WC
+     - 73313
+     - 7752.8
+     - +9.5
+     - +31.0
+     - Pass
+   * - ``eel_regfile`` (two threads, 16 registers)
+     - BC
+     - 73313
+     - 7752.8
+     - +386.2
+     - +7.8
+     - Pass
    * - ``eel_du``
      - WC
      - 9174

@@ -83,7 +83,7 @@ sources where that document gives earlier ones.
 | Dynamic-mode speedup: one thread running dependent ALU-only packets reaches at least 1.8 times its interleaved packet rate (*Requirements*, Targets) | 2.00 (`m_dyn_chain`) | `make test` |
 | Fetch and decode fairness: no bound in cycles is stated | 16 cycles between records and 29 between fetch requests of one thread, the longest over both modes (`m_fetch_fair`), reported only | `make test` |
 | Clock: 2.5 ns (400 MHz) at the ASAP7 slow corner (*Eelpout-DSP core architecture*, Budgets), full core with the trace off | met: worst setup slack +13.6 ps, 0 of 24064 endpoints failing, no input-to-output path, with a 50 ps setup uncertainty, a 40 ps input transition and a 4 fF output load. The worst path is the fetch request address `imem_req_o` of `eel_fetch`, whose slack moves between runs (-5.2 ps in two runs on two earlier versions of the scheduler's wait queue) | `make synth` (`doc/synthesis.rst`) |
-| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | not met. With the port delays kept after the clock tree, eight of the nine layout units are routed with no DRC violation and meet setup and hold at both corners: `eel_du`, `eel_xu`, `eel_fetch_issue`, `eel_bypass`, `eel_ctl`, `eel_flow`, `eel_fetch` at one thread and `eel_sched` (worst setup +8.4 ps at WC in `eel_bypass`, worst hold +3.9 ps at BC in `eel_du`). `eel_regfile` at two threads and 16 registers has not finished a layout in two attempts; its best figure is +41.4 ps of setup at WC after global routing in the second, which was stopped in its first detailed-routing pass | `make pnr` (the flow command of `make pnr` per unit and `syn/pnr_report.py`, `doc/synthesis.rst`) |
+| Layout: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, for every unit (*Requirements*, Verification and sign-off) | met by the eight units laid out again on the current sources, with `eel_fetch` not finished. These eight were laid out on the current sources and settings and are routed with no DRC violation and no slew, capacitance or fanout violation, and meet setup and hold at both corners with the port delays kept after the clock tree, each checked on one OpenSTA thread against the final database with its extracted parasitics: `eel_regfile` at two threads and 16 registers (WC +9.5 ps setup, BC +7.8 ps hold), `eel_bypass` (WC +8.4 ps, BC +38.7 ps), `eel_fetch_issue`, `eel_sched`, `eel_flow`, `eel_xu`, `eel_du` and `eel_ctl`. The worst setup slack is +8.4 ps at WC in `eel_bypass` and the worst hold slack +3.9 ps at BC in `eel_du`. `eel_fetch` at one thread was still in detailed routing on these sources (Known issues); its layout on the same sources and settings before the report's new checks passed with WC +40.5 ps and BC +6.1 ps, and its global-route database passes the new constraint checks. `eel_regfile` was laid out with `PNR_CORES=4` and `eel_du`, `eel_ctl` and `eel_fetch_issue` with one thread, every other unit with the default two, which `syn/config.mk` makes one for `eel_bypass` | `make pnr` (units run apart and checked with `syn/pnr_report.py`, `doc/synthesis.rst`, Layout) |
 | Gate level: the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known (*Requirements*, Verification and sign-off) | On the netlist of the current sources (279332 cells) five runs pass against the ISS: `four_threads` and `c_memop_queue_four` (with `lock_wait`) in both modes and `c_memop_shared` in mode 0; `c_memop_shared` in mode 1 ends equal to the ISS but fails the event check of its list entry, lock retries in two threads (Known issues). On the netlist of the sources before the last two changes of the scheduler's wait state (280558 cells) the same runs gave the same cycle counts, and `k_sad` (outputs equal to the NumPy model), `i_irq_latency` (18 entries replayed), `a_step` and `a_debug_regs` passed in both modes; `k_fir` was stopped there without a verdict, and `c_replay_other_thread` and `soak_9` were not run. Every control output known after reset | `dv/gate/run.py --only` and `--case` (`doc/synthesis.rst`, Gate-level check) |
 | Cells of `eel_fetch`: 30000 | 86013, over | `make synth` |
 | Cells of `eel_sched`: 10000 | 5175 | `make synth` |
@@ -98,7 +98,7 @@ sources where that document gives earlier ones.
 | Mutants: 30 one-line RTL faults, a survivor given a new test or proved equivalent, at most two waived (*Requirements*, Verification and sign-off) | 29 killed and row 9 proved equivalent with eqy, none waived, on the current sources | `make mutants` (`doc/mutants.rst`) |
 | Protocol models: the memory protocol and the replay pipeline checked for ownership, data, order and deadlock (*Requirements*, paragraph on model checking) | 46 of 46 runs give their expected result on the current sources (5177 s with two jobs), the registered W decision, the reserved thread's interrupt entry, the entry holds of both modes and the queue of threads that wait for a bank with the lock-read closed in both modes included. The design runs meet the starvation bound and the queue bound at two and three threads, with and without a reserved thread; four threads did not finish in 30 minutes and are not in the list (`doc/models.rst`) | `make model` (`doc/models.rst`) |
 | Soak: no figure is stated, and a release has no known data corruption or hang (*Requirements*, Verification and sign-off) | On the queue of waiting threads, 750 new programs of three and four threads (550 with their memops crowded onto one or two TCM banks), 6750 runs in both modes with control tests, overlapping AXI transfers and resets in mid-traffic, and the `lock_wait` bound in 3402 runs of programs without interrupts. Three runs failed: a store packet on two banks starved in interleaved mode behind a memop loop alternating between them, fixed since (the thread now waits on every bank of its packet; the program and `c_memop_queue_store_two_banks` pass), and two runs whose reset found no L2 access in flight, a limit of the crowded stimulus. No run differed from the ISS or hung. The campaigns on earlier sources are in `dv/tb/README.rst` | `make soak` with `SOAK_SHAPES` and `SOAK_CROWD=1`, seeds from 8500000 (`dv/tb/README.rst`) |
-| CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 87 minutes (5212 s) on the current sources from a fresh clone with an empty HOME, with four jobs on eight cores while layout, synthesis and gate-level runs kept the machine's load at 8 to 15; 43.2 minutes on a quieter machine on the sources before the queue of waiting threads; 49 minutes on two cores on the sources before the last interrupt and debug changes. Not met (Known issues) | `.ci/run` |
+| CI time: `.ci/run` aims at half an hour (*Requirements*, Verification and sign-off) | 66 minutes (3937 s) on the current sources from a fresh clone with an empty HOME, with four jobs on eight cores beside four to seven layouts; 43.2 minutes on a quieter machine on the sources before the queue of waiting threads; 49 minutes on two cores on the sources before the last interrupt and debug changes. Not met (Known issues) | `.ci/run` |
 
 The four performance figures and the fairness report are those of the
 `RESULT` lines of `make test` in the last `.ci/run` on the current sources,
@@ -108,22 +108,33 @@ in `doc/synthesis.rst`, and the earlier soak campaigns in `dv/tb/README.rst`.
 
 ## Known issues
 
-The core has not been released. A release also passes `make pnr` for every
-unit, which the layout item below does not meet.
+No release has been made. `make synth` passes on the current sources, and
+every unit of `make pnr` but `eel_fetch` was laid out and passes on them.
 
-- Layout sign-off is not met (`make pnr`, `doc/synthesis.rst`). The unit
-  budgets are kept on every path through a unit port after the clock tree,
-  so that passing units add up to a core that meets setup and hold
-  (`doc/synthesis.rst`, Unit port budgets). With these constraints eight of
-  the nine layout units are routed with no DRC violation and meet setup and
-  hold at both corners. `eel_regfile` at two threads and 16 registers has
-  not finished a layout in two attempts, and no third was made: the first
-  left 15376 violations after three passes of detailed routing, and the
-  second, at a lower placement density, was stopped in its first pass for
-  lack of memory and time beside other runs, with +41.4 ps of setup at WC
-  after global routing, its best figure. It needs the machine to itself for
-  several hours. `eel_fetch` and `eel_regfile` are laid out at reduced sizes
-  only, so no layout of the full-size units exists.
+- The layout of `eel_fetch` at one thread on the current sources and
+  settings had not finished detailed routing when these results were
+  written (12660 violations after its first pass, with other layouts
+  beside it). Its sources, settings and budgets are those of its last
+  layout, which passed the report without its new constraint checks (WC
+  +40.5 ps setup, BC +6.1 ps hold), and its global-route database of the
+  current run passes those checks. No plain `make pnr` of all nine units in
+  one run has been made on the current settings.
+
+- `eel_fetch` and `eel_regfile` are laid out at reduced sizes only (one
+  thread, and two threads with 16 registers), as the requirements allow past
+  40,000 cells, so no layout of the full-size units exists.
+- OpenSTA on more than one thread finds no path for some pass-through pairs
+  of `eel_bypass` (`doc/synthesis.rst`, Layout), so that unit is laid out on
+  one thread. The other units are repaired by the flow on `PNR_CORES`
+  threads. Their final databases are timed on one thread by
+  `syn/pnr_report.py`, so a path that their repair missed fails the report
+  but is not repaired.
+- `eel_regfile` was laid out on four threads (`PNR_CORES=4`), in 3 hours 40
+  minutes with up to 22.2 GB in detailed routing, and `eel_du`, `eel_ctl` and
+  `eel_fetch_issue` on one thread. They were not laid out on the default two
+  threads of plain `make pnr` with the current settings. Because the repair
+  times with OpenSTA on that many threads, a run on two threads may end with
+  other figures.
 - Two runs of the crowded soak (`SOAK_CROWD=1`) fail in the testbench, not
   in the core: `soak_8504109` and `soak_8504549` with `+reset_at` reach their
   first L2 access only after the 4000-cycle window in which the testbench
@@ -146,13 +157,13 @@ unit, which the layout item below does not meet.
   the sources as they stand.
 - CI takes longer than its aim. The requirements aim at half an hour for
   `.ci/run` once coverage, formal and mutants are part of it, and the last
-  run on the current sources took 87 minutes with four jobs on eight cores
-  beside layout, synthesis and gate-level runs, and the run before the
-  queue cases were added 43.2 minutes on a quieter machine (`.ci/run`). Most
-  of the time goes to `make coverage` (2022 s in the last run), which runs
-  the unit suites and the whole top-level suite again on instrumented
-  builds, and to the top-level suite of `make test` (1725 s, 1049
-  results). The two-core time of the current suite was not measured.
+  run on the current sources took 66 minutes with four jobs on eight cores
+  beside four to seven layouts, and the run before the queue cases were added 43.2
+  minutes on a quieter machine (`.ci/run`). Most of the time goes to `make
+  coverage` (2022 s in an earlier run of the current suite), which runs the
+  unit suites and the whole top-level suite again on instrumented builds,
+  and to the top-level suite of `make test` (1725 s there, 1049 results).
+  The two-core time of the current suite was not measured.
 - `PC` can read with bits 1:0 set. `rte` and a loop back edge jump to ELR,
   SA0 or SA1 as written, while `jumpr` clears the two bits, so a thread whose
   ELR, SA0 or SA1 was written with them set and that is halted behind such a
@@ -302,12 +313,13 @@ runs, with the tools already installed. The whole of `.ci/run` on the
 sources before the last interrupt and debug changes (736 top-level results,
 12 of them known issues), from a fresh clone with an empty HOME and pinned to
 two cores with `taskset`, took 49 minutes beside layout runs on the other
-cores of the machine. On the current sources it passed in 87 minutes from
-a fresh clone with an empty HOME, with four jobs on eight cores beside
-layout, synthesis and gate-level runs: lint, the 8 unit suites, 1049
-top-level results passed with none failed and none known (1725 s), elab, 5
-of 5 proofs, coverage of 814 of 814 lines and 909 of 910 branches with all 55
-cover points hit (2022 s), and 29 mutants killed with row 9 surviving as
-recorded equivalent (665 s). It has not been timed on two cores. The longest chain of `make
+cores of the machine. On the current sources it passed in 66 minutes
+(3937 s) from a fresh clone with an empty HOME, with four jobs on eight
+cores beside four to seven layouts: lint, the 8 unit suites, 1049 top-level results
+passed with none failed and none known, elab, 5 of 5 proofs, coverage of 814
+of 814 lines and 909 of 910 branches with all 55 cover points hit, and 29
+mutants killed with row 9 surviving as recorded equivalent (423 s). An
+earlier run of the same suite took 1725 s for the top-level results, 2022 s
+for coverage and 665 s for the mutants. It has not been timed on two cores. The longest chain of `make
 test` and `make coverage` is the register file unit testbench, whose two
 configurations each build and then run 100,000 cycles one after the other.
